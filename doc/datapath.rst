@@ -1,0 +1,70 @@
+Datapath
+========
+
+This document gives every number format, rounding and saturation point of the datapath, so that a fixed-point model written from it matches the RTL bit for bit. The interface specification gives what is seen at the ports. Rounding is to nearest with ties away from zero unless a section says otherwise, and saturation clamps to the largest and smallest values of the stated width. An arithmetic right shift of a negative value rounds towards minus infinity (``>>>``).
+
+Sequence sizes
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - NZC
+     - M (FFT and IFFT size)
+     - decimation
+     - samples per repetition at the input
+     - samples per repetition after decimation
+   * - long
+     - 839
+     - 1,024
+     - 24
+     - 24,576
+     - 1,024
+   * - short
+     - 139
+     - 256
+     - 16
+     - 4,096
+     - 256
+
+After decimation one sample is 800 µs / M, that is 0.78125 µs for the long case and 3.125 µs for the short case. Delays, PDP indices and timing advances are counted in these samples.
+
+Capture memory layout
+---------------------
+
+Each cell has four halves. A half holds one repetition of one occasion for its four antennas in two banks of 1,024 words of 64 bits. Antenna a is stored in bank a mod 2, words 512·(a div 2) to 512·(a div 2) + M/2 − 1. A 64-bit word holds two complex values, the first in bits [31:0] and the second in [63:32]; within a value, I is in the low 16 bits and Q in the high 16 bits, both two's complement.
+
+Time samples: word i of an antenna holds samples x[2i] and x[2i+1] of the repetition.
+
+Spectra: the forward FFT overwrites the antenna's words in place. Word t (0 ≤ t < M/2) holds the stored bins S[t] and S[t + M/2], where S[f] belongs to FFT bin f. Subcarrier k of the sequence (0 ≤ k < NZC) is FFT bin f = (k − (NZC − 1)/2) mod M. Bins that hold no subcarrier are stored as zero. This is also the order in which the IFFT takes its inputs, so the correlator reads one word per clock in address order.
+
+Block peak
+----------
+
+For every antenna of a repetition, the front end reports the block peak, the largest value of max(mag(I), mag(Q)) over the M stored samples, where mag(x) = x for x ≥ 0 and −x − 1 for x < 0. The peak is 15 bits wide.
+
+Root spectrum
+-------------
+
+For root u of length NZC, u⁻¹ is the inverse of u modulo NZC, a = u·(u⁻¹)² mod 2·NZC and b = u·u⁻¹ mod 2·NZC. The generated bin of subcarrier k is G[k] = (round(32767·cos(πφ/NZC)), round(32767·sin(πφ/NZC))) as (I, Q), with φ = (a·k² + b·k) mod 2·NZC. G equals the DFT of the time-domain root divided by its value at k = 0. The generator emits, at IFFT input pair t, the bins for FFT bins t and t + M/2, and zero where the bin holds no subcarrier.
+
+PDP layout
+----------
+
+A PDP buffer holds M unsigned 32-bit points. Word w (0 ≤ w < M/2) holds point w in its low half and point w + M/2 in its high half. Point n is the power at delay n samples: a signal delayed by d samples relative to the root's cyclic shift 0 peaks at n = d mod M.
+
+Units
+-----
+
+The sections below are given per unit in pipeline order.
+
+.. include:: frontend.rst
+
+.. include:: fft.rst
+
+.. include:: rootgen.rst
+
+.. include:: correlator.rst
+
+.. include:: detector.rst
