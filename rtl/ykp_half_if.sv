@@ -23,7 +23,7 @@ interface ykp_half_if;
   cell_t fft_done_cell;
   half_t fft_done_half;
 
-  // scheduler: occasion finished (CORRELATE or TRANSFORM to FREE)
+  // scheduler: occasion finished (CORRELATE to FREE)
   logic sched_free;
   cell_t sched_free_cell;
   half_t sched_free_half;

@@ -43,12 +43,11 @@ module ykp_ram_1p #(
     end
   end
 `else
-  begin : g_model
-    logic [Width-1:0] mem[Depth];
-    always_ff @(posedge clk) begin
-      if (en && we) mem[addr] <= wdata;
-      if (en && !we) array_q <= mem[addr];
-    end
+  logic [Width-1:0] mem[Depth];
+
+  always_ff @(posedge clk) begin
+    if (en && we) mem[addr] <= wdata;
+    if (en && !we) array_q <= mem[addr];
   end
 `endif
 

@@ -96,7 +96,7 @@ module ykp_top (
   ykp_fft_job_if fft_job ();
   ykp_fft_done_if fft_done ();
   ykp_cap_evt_if cap_evt ();
-  ykp_item_if item ();
+  ykp_item_if work_item ();
   ykp_root_if root ();
   ykp_pdp_done_if pdp_done ();
   ykp_pdp_rd_if pdp_rd ();
@@ -141,7 +141,7 @@ module ykp_top (
       .arm(arm.host),
       .stat(fe_stat.host),
       .slot(slot.host),
-      .recycle(recycle.host),
+      .slot_release(recycle.host),
       .rec(rec.host),
       .rpt(rpt_ctl.host),
       .sched(sched_ctl.host)
@@ -192,7 +192,7 @@ module ykp_top (
       .cap_evt(cap_evt.sched),
       .fft_done(fft_done.sched),
       .half(half.sched),
-      .item(item.sched),
+      .item(work_item.sched),
       .recycle(recycle.sched),
       .slot(slot.sched),
       .ctl(sched_ctl.sched)
@@ -209,7 +209,7 @@ module ykp_top (
   ykp_corr u_corr (
       .clk(clk),
       .rst_n(rst_n),
-      .item(item.corr),
+      .item(work_item.corr),
       .smem(corr_port.master),
       .root(root.corr),
       .done(pdp_done.corr),
@@ -223,7 +223,7 @@ module ykp_top (
       .done(pdp_done.det),
       .pdp_rd(pdp_rd.det),
       .slot(slot.reader),
-      .recycle(recycle.det),
+      .releases(recycle.det),
       .rec(rec.det)
   );
 
