@@ -119,7 +119,7 @@ Both cells' reads share the AR channel and both cells' writes share the AW and W
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. ``pstrb`` is honoured per byte on writes. Reserved bits read as zero and ignore writes. An access to an address not listed completes with ``pslverr`` high, reads zero and changes nothing. Counters are 16 bits, saturate at 65,535 and are cleared by any write.
+Registers are 32 bits wide at word addresses. ``pstrb`` is honoured per byte on writes. Reserved bits read as zero and ignore writes. An access to an address not listed, including one whose two low bits are not zero, completes with ``pslverr`` high, reads zero and changes nothing. A write to a read-only register completes without an error and changes nothing. Counters are 16 bits, saturate at 65,535 and are cleared by any write, whatever its strobes. An event in the cycle of the clearing write is counted, so the counter then reads 1.
 
 Global registers:
 
@@ -290,7 +290,7 @@ Each cell c has a register block at 0x100 (cell 0) and 0x200 (cell 1). Offsets b
      - 0
      - occasions ended by budget, half reclaim or the processing limit
 
-``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH`` and ``BUDGET`` are sampled into the occasion when its descriptor is fetched, so a write affects only descriptors fetched after it. ``WEIGHT`` takes effect at the scheduler's next replenishment.
+``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH`` and ``BUDGET`` are sampled into the occasion in the cycle its descriptor fetch is started, so a write affects only descriptors fetched after it. ``WEIGHT`` takes effect at the scheduler's next replenishment.
 
 Descriptor ring
 ---------------
@@ -555,6 +555,7 @@ Enable and abort
 Writing ``CTRL.ENABLE`` to 1 starts descriptor fetch. Writing it to 0 stops further fetches and lets the occasions already fetched finish. Writing ``CTRL.ABORT`` to 1 aborts the cell; if the same write sets ENABLE, the abort wins and ENABLE is cleared. During an abort:
 
 - descriptor fetch stops and the descriptor waiting in the shadow slot, if any, is discarded without a record (``DRING_CONS`` already counts it);
+- a descriptor read in flight completes and its descriptor is discarded without a record (``DRING_CONS`` counts it unless the read returned an error);
 - every occasion taken for capture and not yet reported ends with a summary of status aborted, and any capture in progress ends;
 - items of the cell that were not yet correlated are dropped, and items already in the correlator finish but are discarded;
 - records already accepted by the report writer are written.
