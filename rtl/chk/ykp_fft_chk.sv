@@ -1,0 +1,73 @@
+module ykp_fft_chk
+  import ykp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NumCells-1:0] job_valid,
+    input logic [NumCells-1:0] job_ready,
+    input fft_job_t [NumCells-1:0] job_job,
+    input logic done_valid,
+    input logic done_ready,
+    input fft_done_t done_done,
+    input logic read_req,
+    input logic write_req,
+    input logic read_bank,
+    input logic write_bank,
+    input logic [1:0] open_jobs,
+    input logic port0_en,
+    input logic port1_en,
+    input logic port0_we,
+    input logic port1_we
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // job handshake, per cell
+  for (genvar c = 0; c < NumCells; c++) begin : g_cell
+    a_job_held :
+    assert property (job_valid[c] && !job_ready[c] |=> job_valid[c] && $stable(job_job[c]));
+    a_job_peak_width :
+    assert property (job_valid[c] |-> !job_job[c].peak[0][SampleW-1]
+        && !job_job[c].peak[1][SampleW-1] && !job_job[c].peak[2][SampleW-1]
+        && !job_job[c].peak[3][SampleW-1]);
+  end
+
+  // done handshake
+  a_done_held :
+  assert property (done_valid && !done_ready |=> done_valid && $stable(done_done));
+
+  // a bank is read or written, never both in one cycle
+  a_bank_single :
+  assert property (read_req && write_req |-> read_bank != write_bank);
+  a_open_bound :
+  assert property (open_jobs <= 2'd2);
+
+  c_both_ports :
+  cover property (port0_en && port1_en && (port0_we != port1_we));
+  c_done_stall :
+  cover property (done_valid && !done_ready);
+
+endmodule
+
+bind ykp_fft ykp_fft_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_valid(job.valid),
+    .job_ready(job.ready),
+    .job_job(job.job),
+    .done_valid(done.valid),
+    .done_ready(done.ready),
+    .done_done(done.done),
+    .read_req(read_req),
+    .write_req(write_req),
+    .read_bank(antenna_q[0]),
+    .write_bank(wctx.antenna[0]),
+    .open_jobs(open_q),
+    .port0_en(port0.en),
+    .port1_en(port1.en),
+    .port0_we(port0.we),
+    .port1_we(port1.we)
+);

@@ -1,0 +1,458 @@
+module ykp_fft
+  import ykp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    ykp_fft_job_if.fft job,
+    ykp_fft_done_if.fft done,
+    ykp_half_if.fft half,
+    ykp_smem_port_if.master port0,
+    ykp_smem_port_if.master port1
+);
+
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned TicketW = 4;
+  localparam int unsigned ContextDepth = 4;
+  localparam int unsigned DoneDepth = 2;
+  localparam int unsigned OpenW = 2;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned PeakW = 15;
+  localparam int unsigned ReadLat = SmemRdLat + 1;
+  localparam int unsigned LongHalfWords = FftLong / 2;
+  localparam int unsigned ShortHalfWords = FftShort / 2;
+  localparam int unsigned LongEdge = (NzcLong - 1) / 2;
+  localparam int unsigned ShortEdge = (NzcShort - 1) / 2;
+
+  typedef struct packed {
+    logic [TicketW-1:0] ticket;
+    fft_job_t job;
+  } queued_t;
+
+  typedef struct packed {
+    cell_t cell_id;
+    slot_t slot;
+    half_t half;
+    logic  rep;
+    ant_t  antenna;
+    logic  short_seq;
+  } context_t;
+
+  typedef struct packed {
+    cell_t cell_id;
+    slot_t slot;
+    half_t half;
+    logic  rep;
+    logic  short_seq;
+  } active_t;
+
+  typedef enum logic [1:0] {
+    SeqIdle = 2'd0,
+    SeqWait = 2'd1,
+    SeqRead = 2'd2
+  } seq_e;
+
+  // 14 minus the bit length of the peak, so that the largest component
+  // after the shift is at most 2^14
+  function automatic logic signed [ShiftW-1:0] norm_shift(input logic [PeakW-1:0] peak);
+    logic [ShiftW-1:0] length;
+    length = '0;
+    for (int b = 0; b < PeakW; b++) begin
+      if (peak[b]) length = ShiftW'(b + 1);
+    end
+    norm_shift = ShiftW'(PeakW - 1) - length;
+  endfunction
+
+  // job queues
+  logic [TicketW-1:0] ticket_q;
+  logic [NumCells-1:0] push;
+  logic [NumCells-1:0] pop;
+  logic [NumCells-1:0] queue_empty;
+  logic [NumCells-1:0] queue_full;
+  queued_t [NumCells-1:0] queue_in;
+  queued_t [NumCells-1:0] queue_head;
+
+  // selection
+  logic [TicketW-1:0] age;
+  logic cell0_older;
+  logic pick;
+  logic start_job;
+  logic [OpenW-1:0] open_q;
+  logic done_pop;
+
+  // read side
+  seq_e seq_q;
+  active_t job_q;
+  logic signed [NumAntennas-1:0][ShiftW-1:0] shifts_q;
+  ant_t antenna_q;
+  logic [WordAddrW-1:0] word_q;
+  logic phase_q;
+  logic [NumBanks-1:0] pending_q;
+  logic can_start;
+  logic read_req;
+  logic read_last;
+  logic [WordAddrW-1:0] last_word;
+  logic signed [ShiftW-1:0] feed_shift_q;
+  logic [ReadLat-1:0] rd_valid_q;
+  logic [ReadLat-1:0] rd_first_q;
+  logic [ReadLat-1:0] rd_bank_q;
+  logic [WordW-1:0] sample_word_q;
+  logic sample_valid_q;
+  logic sample_first_q;
+  logic sample_high_q;
+
+  // core
+  logic core_in_valid;
+  logic core_in_first;
+  cplx_t core_in_data;
+  logic long_idle;
+  logic core_out_valid;
+  logic core_out_first;
+  logic [PointW-1:0] core_out_bin;
+  cplx_t core_out_data;
+  exp_t core_out_exponent;
+
+  // write side
+  logic ctx_push;
+  logic ctx_pop;
+  context_t ctx_in;
+  context_t ctx_head;
+  logic ctx_empty;
+  logic ctx_full;
+  context_t wctx_q;
+  context_t wctx;
+  logic odd_q;
+  logic is_high;
+  cplx_t low_q;
+  logic [WordAddrW-1:0] bin_q;
+  logic keep_low;
+  logic keep_high;
+  logic write_req;
+  logic write_last;
+  logic [NumAntennas-1:0][ExpW-1:0] exps_q;
+  logic [NumAntennas-1:0][ExpW-1:0] exps;
+  logic complete_q;
+  fft_done_t record_q;
+  logic done_empty;
+  logic done_full;
+
+  // port registers, one per bank
+  logic [NumBanks-1:0] port_en_q;
+  logic [NumBanks-1:0] port_we_q;
+  cell_t [NumBanks-1:0] port_cell_q;
+  half_t [NumBanks-1:0] port_half_q;
+  logic [NumBanks-1:0][BankAddrW-1:0] port_addr_q;
+  logic [NumBanks-1:0][WordW-1:0] port_wdata_q;
+
+  // job queues with arrival tickets
+  assign push[0] = job.valid[0] && job.ready[0];
+  assign push[1] = job.valid[1] && job.ready[1];
+  assign queue_in[0] = '{ticket: ticket_q, job: job.job[0]};
+  assign queue_in[1] = '{ticket: ticket_q + TicketW'(push[0]), job: job.job[1]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ticket_q <= '0;
+    else ticket_q <= ticket_q + TicketW'(push[0]) + TicketW'(push[1]);
+  end
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_queue
+    assign job.ready[c] = !queue_full[c];
+
+    ykp_fft_fifo #(
+        .Depth(QueueDepth),
+        .Width($bits(queued_t))
+    ) u_queue (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .push (push[c]),
+        .wdata(queue_in[c]),
+        .pop  (pop[c]),
+        .rdata(queue_head[c]),
+        .empty(queue_empty[c]),
+        .full (queue_full[c])
+    );
+  end
+
+  // a cell with nothing in correlation goes first, otherwise the older job
+  assign age = queue_head[0].ticket - queue_head[1].ticket;
+  assign cell0_older = age[TicketW-1];
+
+  always_comb begin
+    if (queue_empty[0]) pick = 1'b1;
+    else if (queue_empty[1]) pick = 1'b0;
+    else if (done.corr_busy[0] != done.corr_busy[1]) pick = done.corr_busy[0];
+    else pick = !cell0_older;
+  end
+
+  assign start_job = (seq_q == SeqIdle) && !(&queue_empty) && (open_q < OpenW'(DoneDepth));
+  assign pop[0] = start_job && !pick;
+  assign pop[1] = start_job && pick;
+
+  // jobs started whose record the scheduler has not taken
+  assign done_pop = done.valid && done.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) open_q <= '0;
+    else open_q <= open_q + OpenW'(start_job) - OpenW'(done_pop);
+  end
+
+  // read sequencer: one word every second cycle, one antenna after another
+  assign last_word = job_q.short_seq ? WordAddrW'(ShortHalfWords - 1)
+                                     : WordAddrW'(LongHalfWords - 1);
+  assign can_start = !pending_q[antenna_q[0]] && (long_idle || !job_q.short_seq) && !ctx_full;
+  assign read_req = (seq_q == SeqRead) && !phase_q;
+  assign read_last = read_req && (word_q == last_word);
+  assign ctx_push = (seq_q == SeqWait) && can_start;
+  assign ctx_in = '{
+          cell_id: job_q.cell_id,
+          slot: job_q.slot,
+          half: job_q.half,
+          rep: job_q.rep,
+          antenna: antenna_q,
+          short_seq: job_q.short_seq
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_q <= SeqIdle;
+      antenna_q <= '0;
+      word_q <= '0;
+      phase_q <= 1'b0;
+    end else begin
+      unique case (seq_q)
+        SeqIdle: begin
+          if (start_job) begin
+            seq_q <= SeqWait;
+            antenna_q <= '0;
+          end
+        end
+        SeqWait: begin
+          if (can_start) begin
+            seq_q   <= SeqRead;
+            word_q  <= '0;
+            phase_q <= 1'b0;
+          end
+        end
+        SeqRead: begin
+          phase_q <= !phase_q;
+          if (read_req) word_q <= word_q + 1'b1;
+          if (read_last) begin
+            antenna_q <= antenna_q + 1'b1;
+            seq_q <= (antenna_q == ant_t'(NumAntennas - 1)) ? SeqIdle : SeqWait;
+          end
+        end
+        default: seq_q <= SeqIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_job) begin
+      job_q <= '{
+          cell_id: queue_head[pick].job.cell_id,
+          slot: queue_head[pick].job.slot,
+          half: queue_head[pick].job.half,
+          rep: queue_head[pick].job.rep,
+          short_seq: queue_head[pick].job.short_seq
+      };
+      for (int a = 0; a < NumAntennas; a++) begin
+        shifts_q[a] <= norm_shift(queue_head[pick].job.peak[a][PeakW-1:0]);
+      end
+    end
+    if (ctx_push) feed_shift_q <= shifts_q[antenna_q];
+  end
+
+  // a bank is written until the last spectrum word of its antenna
+  always_ff @(posedge clk) begin
+    if (!rst_n) pending_q <= '0;
+    else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (ctx_push && antenna_q[0] == b[0]) pending_q[b] <= 1'b1;
+        else if (write_last && wctx.antenna[0] == b[0]) pending_q[b] <= 1'b0;
+      end
+    end
+  end
+
+  // read data arrives one port register and two memory cycles on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_q <= '0;
+      rd_first_q <= '0;
+      sample_valid_q <= 1'b0;
+      sample_first_q <= 1'b0;
+      sample_high_q <= 1'b0;
+    end else begin
+      rd_valid_q <= {rd_valid_q[ReadLat-2:0], read_req};
+      rd_first_q <= {rd_first_q[ReadLat-2:0], read_req && (word_q == '0)};
+      sample_valid_q <= rd_valid_q[ReadLat-1];
+      sample_first_q <= rd_first_q[ReadLat-1];
+      sample_high_q <= sample_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_bank_q <= {rd_bank_q[ReadLat-2:0], antenna_q[0]};
+    if (rd_valid_q[ReadLat-1]) sample_word_q <= rd_bank_q[ReadLat-1] ? port1.rdata : port0.rdata;
+  end
+
+  assign core_in_valid = sample_valid_q || sample_high_q;
+  assign core_in_first = sample_valid_q && sample_first_q;
+  assign core_in_data  = sample_valid_q ? sample_word_q[CplxW-1:0] : sample_word_q[WordW-1:CplxW];
+
+  ykp_fft_core u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(core_in_valid),
+      .in_first(core_in_first),
+      .in_short(job_q.short_seq),
+      .in_shift(feed_shift_q),
+      .in_data(core_in_data),
+      .long_idle(long_idle),
+      .out_valid(core_out_valid),
+      .out_first(core_out_first),
+      .out_bin(core_out_bin),
+      .out_data(core_out_data),
+      .out_exponent(core_out_exponent)
+  );
+
+  // antenna context from read to write side
+  assign ctx_pop = core_out_valid && core_out_first;
+
+  ykp_fft_fifo #(
+      .Depth(ContextDepth),
+      .Width($bits(context_t))
+  ) u_context (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (ctx_push),
+      .wdata(ctx_in),
+      .pop  (ctx_pop),
+      .rdata(ctx_head),
+      .empty(ctx_empty),
+      .full (ctx_full)
+  );
+
+  assign wctx = ctx_pop ? ctx_head : wctx_q;
+
+  always_ff @(posedge clk) begin
+    if (ctx_pop) wctx_q <= ctx_head;
+  end
+
+  // bins t and t + M/2 leave the core one after the other
+  assign is_high = core_out_first ? 1'b0 : odd_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) odd_q <= 1'b0;
+    else if (core_out_valid) odd_q <= !is_high;
+  end
+
+  always_ff @(posedge clk) begin
+    if (core_out_valid && !is_high) begin
+      low_q <= core_out_data;
+      bin_q <= core_out_bin[WordAddrW-1:0];
+    end
+  end
+
+  // occupied bins: t <= (NZC-1)/2 low, t >= M/2 - (NZC-1)/2 high
+  assign keep_low = wctx.short_seq ? (bin_q <= WordAddrW'(ShortEdge))
+                                   : (bin_q <= WordAddrW'(LongEdge));
+  assign keep_high = wctx.short_seq ? (bin_q >= WordAddrW'(ShortHalfWords - ShortEdge))
+                                    : (bin_q >= WordAddrW'(LongHalfWords - LongEdge));
+  assign write_req = core_out_valid && is_high;
+  assign write_last = write_req && (wctx.short_seq ? (core_out_bin == PointW'(FftShort - 1))
+                                                   : (core_out_bin == PointW'(FftLong - 1)));
+
+  always_comb begin
+    exps = exps_q;
+    if (ctx_pop) exps[ctx_head.antenna] = core_out_exponent;
+  end
+
+  always_ff @(posedge clk) begin
+    exps_q <= exps;
+    if (write_last) begin
+      record_q <= '{
+          cell_id: wctx.cell_id,
+          slot: wctx.slot,
+          half: wctx.half,
+          rep: wctx.rep,
+          exponent: exps
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) complete_q <= 1'b0;
+    else complete_q <= write_last && (wctx.antenna == ant_t'(NumAntennas - 1));
+  end
+
+  // spectra stored
+  assign half.fft_done = complete_q;
+  assign half.fft_done_cell = record_q.cell_id;
+  assign half.fft_done_half = record_q.half;
+
+  ykp_fft_fifo #(
+      .Depth(DoneDepth),
+      .Width($bits(fft_done_t))
+  ) u_done (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (complete_q),
+      .wdata(record_q),
+      .pop  (done_pop),
+      .rdata(done.done),
+      .empty(done_empty),
+      .full (done_full)
+  );
+
+  assign done.valid = !done_empty;
+
+  // port registers; a bank never sees a read and a write in one cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_en_q <= '0;
+      port_we_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        port_en_q[b] <= (write_req && wctx.antenna[0] == b[0])
+            || (read_req && antenna_q[0] == b[0]);
+        port_we_q[b] <= write_req && wctx.antenna[0] == b[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (write_req && wctx.antenna[0] == b[0]) begin
+        port_cell_q[b] <= wctx.cell_id;
+        port_half_q[b] <= wctx.half;
+        port_addr_q[b] <= {wctx.antenna[1], bin_q};
+        port_wdata_q[b] <= {
+          keep_high ? core_out_data : cplx_t'('0), keep_low ? low_q : cplx_t'('0)
+        };
+      end else if (read_req && antenna_q[0] == b[0]) begin
+        port_cell_q[b] <= job_q.cell_id;
+        port_half_q[b] <= job_q.half;
+        port_addr_q[b] <= {antenna_q[1], word_q};
+      end
+    end
+  end
+
+  assign port0.en = port_en_q[0];
+  assign port0.we = port_we_q[0];
+  assign port0.cell_id = port_cell_q[0];
+  assign port0.half = port_half_q[0];
+  assign port0.bank = 1'b0;
+  assign port0.addr = port_addr_q[0];
+  assign port0.wdata = port_wdata_q[0];
+
+  assign port1.en = port_en_q[1];
+  assign port1.we = port_we_q[1];
+  assign port1.cell_id = port_cell_q[1];
+  assign port1.half = port_half_q[1];
+  assign port1.bank = 1'b1;
+  assign port1.addr = port_addr_q[1];
+  assign port1.wdata = port_wdata_q[1];
+
+  logic unused_fifo_flags;
+  assign unused_fifo_flags = ^{ctx_empty, done_full};
+
+endmodule

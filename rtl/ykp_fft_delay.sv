@@ -1,0 +1,65 @@
+module ykp_fft_delay #(
+    parameter int unsigned Delay = 4,
+    parameter int unsigned Width = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+    input logic [Width-1:0] in_data,
+    output logic [Width-1:0] out_data
+);
+
+  localparam int unsigned PtrW = (Delay > 1) ? $clog2(Delay) : 1;
+  localparam bit UseRam = (Delay * Width > 4096);
+
+  if (Delay == 1) begin : g_reg
+    always_ff @(posedge clk) begin
+      if (active) out_data <= in_data;
+    end
+
+    logic unused_rst;
+    assign unused_rst = rst_n;
+
+  end else if (UseRam) begin : g_ram
+    // the input is registered before the write, and the read runs three
+    // entries ahead of the write pointer to cover the two-cycle read latency;
+    // the pointer runs on while the macro is idle
+    logic [ PtrW-1:0] wr_ptr_q;
+    logic [Width-1:0] in_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) wr_ptr_q <= '0;
+      else wr_ptr_q <= wr_ptr_q + 1'b1;
+    end
+
+    always_ff @(posedge clk) in_q <= in_data;
+
+    ykp_ram_2p #(
+        .Depth(Delay),
+        .Width(Width)
+    ) u_ram (
+        .clk(clk),
+        .wr_en(active),
+        .wr_addr(wr_ptr_q),
+        .wr_data(in_q),
+        .rd_en(active),
+        .rd_addr(wr_ptr_q + PtrW'(3)),
+        .rd_data(out_data)
+    );
+
+  end else begin : g_flops
+    logic [Width-1:0] entry_q[Delay];
+    logic [ PtrW-1:0] ptr_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) ptr_q <= '0;
+      else ptr_q <= ptr_q + 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (active) entry_q[ptr_q] <= in_data;
+      out_data <= entry_q[ptr_q+1'b1];
+    end
+  end
+
+endmodule
