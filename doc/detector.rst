@@ -1,0 +1,149 @@
+Detector
+--------
+
+The detector (``ykp_det``) turns the power-delay profile of each completed root into detection records, and the ItemEnd token of each occasion into its summary record. It handles one root at a time in the order in which the correlator passes them on. Each root PDP is read exactly once, two points per clock. During that pass the detector accumulates the noise estimate, finds the largest point and fills a window table with the peak of every window, its position and both neighbours. The thresholds and the timing-advance interpolation are then applied to the table, one window per clock.
+
+Ports
+~~~~~
+
+The unit has ``clk``, ``rst_n`` and the modports below. The release modport is connected through the port ``releases``, because ``release`` is a reserved word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - port
+     - modport
+     - use
+   * - ``done``
+     - ``ykp_pdp_done_if.det``
+     - roots and ItemEnd tokens; ``ready`` is high only while the detector is idle
+   * - ``pdp_rd``
+     - ``ykp_pdp_rd_if.det``
+     - PDP reads of word w = {point w + M/2, point w}, data ``PdpRdLat`` cycles after ``en``
+   * - ``slot``
+     - ``ykp_slot_if.reader``
+     - ``NCS``, ``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, tag and start subframe of the occasion, taken when the root or token is accepted
+   * - ``releases``
+     - ``ykp_release_if.det``
+     - ``buf_free`` once the root's PDP has been read, ``slot_free`` after the summary
+   * - ``rec``
+     - ``ykp_rec_if.det``
+     - records, pushed one per cycle at most and never refused
+
+Sequence per root
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - phase
+     - cycles
+     - work
+   * - set-up
+     - 20
+     - shifts per root, window count, window boundaries, pre-threshold level, B level
+   * - seek
+     - 1 to 35
+     - moves the boundary generator of the upper lane to the window that holds point M/2, one boundary per cycle
+   * - pass
+     - M/2 + 6
+     - reads the PDP (words 0 to M/2−1 in order), then ``buf_free``
+   * - noise
+     - 34
+     - noise quotient and group threshold
+   * - evaluation
+     - W + 17
+     - only if the root passes the group threshold and has W > 0 windows
+   * - finish
+     - 2
+     - per-slot counts updated, then idle with ``ready`` high
+
+The set-up starts in the cycle after the root is accepted. ``buf_free`` pulses with the cell and buffer of the root in the cycle after the pass phase. A token is accepted only while the detector is idle, so its summary record follows every record of the roots accepted before it. The measured cycle counts are given under "Cycle budget".
+
+Noise estimate and group threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All comparisons in this section are exact integer comparisons. Let p be a PDP point, T the root's ``total`` from ``pdp_done_t`` (the sum of its M points), P the ``PRE_THRESH`` field and A the ``THRESH_A`` field (both unsigned 8.8).
+
+A point is below the pre-threshold when p·M·256 < P·T. The noise sum N is the sum of the points below, and C is their count (0 to M). The reported noise is floor(N / C), or 0 when C = 0, computed by a restoring division with one quotient bit per cycle.
+
+A point p reaches the group threshold when 256·p·C ≥ A·N, that is p ≥ (A/256)·(N/C) with the exact quotient. A root whose largest point does not reach it has no detection and skips the evaluation. When C = 0 every point reaches it.
+
+Windows
+~~~~~~~
+
+For an occasion with cyclic shift Ncs, the shifts per root are S = floor(NZC/Ncs), computed by a restoring division of NZC by Ncs with one quotient bit per cycle, and S = 1 when Ncs = 0. The root at position r of the root list owns preambles r·S + v. Only windows v with r·S + v < 64 are tracked: W = 0 when r·S ≥ 64, otherwise W = min(S, 64 − r·S).
+
+Window positions are scaled from the sequence to the PDP by the constant K = round(2^16·M/NZC), which is 79,987 for the long and 120,699 for the short length. For 0 ≤ X ≤ NZC the scaled position in sixteenths of a point is Q(X) = floor((X·K + 2048) / 4096), and the first point at or after it is B(X) = floor((Q(X) + 15) / 16), so Q(NZC) = 16·M and B(NZC) = M. With X(v) = NZC − v·Ncs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - window
+     - points
+     - start in sixteenths
+   * - v = 0
+     - B(0) = 0 to B(Ncs) − 1 (all M points when Ncs = 0)
+     - 0
+   * - 1 ≤ v < W
+     - B(X(v)) to B(X(v−1)) − 1
+     - Q(X(v))
+
+The windows tile the PDP in the order 0, then points that belong to no tracked window, then W−1 down to 1. No window wraps around the end of the PDP, and every window holds at least one point. Points outside the tracked windows still count for the noise and the largest point.
+
+The peak of a window is its largest point; among equal points the one with the smallest index is the peak. Its neighbours are the points before and after it in the cyclic PDP, whichever window they fall in: point M−1 is the left neighbour of point 0, and point 0 the right neighbour of point M−1.
+
+Window decision
+~~~~~~~~~~~~~~~
+
+Let q be the peak of window v, at point n, with the occasion's exponent e (``root_exp``, signed) and noise values N and C of the root. The window detects when all of the following hold:
+
+1. q reaches the group threshold: 256·q·C ≥ A·N.
+2. q reaches the absolute threshold B (the 32-bit ``THRESH_B``): q·2^e ≥ B. For e ≥ 0 this is evaluated as q ≥ ceil(B / 2^e); for e < 0 as q ≥ B·2^(−e), which no point reaches once B·2^(−e) ≥ 2^32.
+3. q is not a sidelobe. The neighbour windows of v are v−1 and v+1, where window 0 has the neighbours 1 and W−1, and window W−1 the neighbours W−2 and 0 (with W = 1 the only neighbour is window 0 itself, with W = 2 both neighbours are the other window). A neighbour window with peak q' at point n' rejects q when q' > q, 256·q' > L·q (L the ``SIDELOBE`` field, unsigned 8.8) and 16·d ≤ Q(Ncs), with d = min(abs(n − n'), M − abs(n − n')). With Ncs = 0 no window is rejected.
+
+Windows are evaluated in increasing v, so the records of a root are in increasing preamble index.
+
+Timing advance
+~~~~~~~~~~~~~~
+
+With left neighbour l, peak q and right neighbour r, the interpolation uses the curvature D = 2q − l − r and the difference Δ = r − l. The correction c, in sixteenths of a point, is:
+
+- c = 0 when Δ = 0;
+- c = +8 when Δ > 0 and D ≤ 0, c = −8 when Δ < 0 and D ≤ 0;
+- otherwise c = sign(Δ)·min(8, floor((16·abs(Δ) + D) / (2·D))), which is 8·Δ/D rounded half away from zero and limited to half a point.
+
+The quotient comes from a pipelined restoring divider (a saturation test and three quotient bits). The timing advance in sixteenths is 16·n − Q(X(v)) + c for v ≥ 1 and 16·n + c for window 0, clamped below at 0. It is reported as unsigned 12.4 and never exceeds 16,383.
+
+Records
+~~~~~~~
+
+Record fields follow the record tables of the interface specification. ``record_t.payload[i]`` holds record word i+1. The detector sets the type, tag and start subframe of the occasion, and the report writer adds overflow, cell and sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - detection field
+     - value
+   * - preamble
+     - r·S + v
+   * - root position, root
+     - from ``pdp_done_t``
+   * - timing advance
+     - as above
+   * - peak power
+     - q
+   * - exponent
+     - ``root_exp``
+   * - noise
+     - floor(N / C) of the root
+
+For an ItemEnd token the summary record carries the token's status, the roots completed (roots of that cell and slot passed on since the slot's previous summary), the detection records produced for them, the largest noise among those roots and the exponent of the last of them (0 and 0 when no root completed). The per-slot counts are then cleared and ``slot_free`` pulses with the cell and slot in the cycle after the summary record.
+
+Cycle budget
+~~~~~~~~~~~~
+
+From one accept to the next, a root costs 20 + seek + (M/2 + 6) + 34 + 2 cycles, plus W + 17 cycles when it passes the group threshold. At M = 1,024 this is at most 690 cycles, within the 800 cycles allowed. In simulation the longest root at M = 1,024 took 688 cycles (64 windows with 64 detections, Ncs 13) and the longest root at M = 256 took 302 cycles.

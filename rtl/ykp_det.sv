@@ -1,0 +1,687 @@
+module ykp_det
+  import ykp_pkg::*;
+  import ykp_det_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    ykp_pdp_done_if.det done,
+    ykp_pdp_rd_if.det pdp_rd,
+    ykp_slot_if.reader slot,
+    ykp_release_if.det releases,
+    ykp_rec_if.det rec
+);
+
+  localparam int unsigned SetupCycles = 20;
+  localparam int unsigned DrainCycles = 6;
+  localparam int unsigned NoiseCycles = PdpW + 2;
+  localparam int unsigned EvalDrainCycles = 16;
+  localparam int unsigned StepW = 6;
+  localparam int unsigned BaseW = RootPosW + NzcW;
+  localparam int unsigned SpanW = WindowCountW + NzcW;
+  localparam int unsigned PreW = FactorW + PdpSumW;
+  localparam int unsigned GroupW = CountPtsW + PdpW;
+  localparam int unsigned CountSlotW = RootCountW;
+  localparam logic [BoundW-1:0] NoBound = '1;
+
+  typedef enum logic [3:0] {
+    DetIdle,
+    DetSetup,
+    DetSeek,
+    DetPass,
+    DetDrain,
+    DetNoise,
+    DetEval,
+    DetFinish,
+    DetSummary,
+    DetRelease
+  } det_state_e;
+
+  det_state_e state_q;
+  logic [StepW-1:0] step_q;
+  logic [WordAddrW-1:0] word_q;
+  logic [WindowCountW-1:0] read_q;
+
+  // root and occasion configuration, taken at accept
+  pdp_done_t job_q;
+  logic [NzcW-1:0] ncs_q;
+  logic [FactorW-1:0] thresh_a_q;
+  logic [ThreshBW-1:0] thresh_b_q;
+  logic [FactorW-1:0] sidelobe_q;
+  logic [FactorW-1:0] pre_thresh_q;
+  logic [TagW-1:0] tag_q;
+  subframe_t subframe_q;
+
+  occ_cfg_t accept_cfg;
+  logic accept;
+
+  assign accept_cfg = slot.cfg[done.done.cell_id][done.done.slot];
+  assign done.ready = rst_n && (state_q == DetIdle);
+  assign accept = done.valid && done.ready;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      job_q <= done.done;
+      ncs_q <= accept_cfg.ncs;
+      thresh_a_q <= accept_cfg.thresh_a;
+      thresh_b_q <= accept_cfg.thresh_b;
+      sidelobe_q <= accept_cfg.sidelobe;
+      pre_thresh_q <= accept_cfg.pre_thresh;
+      tag_q <= accept_cfg.tag;
+      subframe_q <= accept_cfg.start_subframe;
+    end
+  end
+
+  // sizes of the current root
+  logic [  NzcW-1:0] nzc;
+  logic [BoundW-1:0] half_points;
+
+  assign nzc = job_q.short_seq ? NzcW'(NzcShort) : NzcW'(NzcLong);
+  assign half_points = job_q.short_seq ? BoundW'(FftShort / 2) : BoundW'(FftLong / 2);
+
+  // shifts per root, floor(nzc / ncs), one quotient bit per cycle
+  logic [NzcW-1:0] shift_rem_q;
+  logic [NzcW-1:0] shift_quot_q;
+  logic [NzcW:0] shift_trial;
+  logic [2**$clog2(NzcW)-1:0] nzc_bits;
+  logic [$clog2(NzcW)-1:0] shift_bit;
+  logic [NzcW-1:0] shifts;
+
+  assign nzc_bits = $bits(nzc_bits)'(nzc);
+  assign shift_bit = ($clog2(NzcW))'(NzcW - 1 - int'(step_q));
+  assign shift_trial = {shift_rem_q, nzc_bits[shift_bit]};
+  assign shifts = (ncs_q == '0) ? NzcW'(1) : shift_quot_q;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      shift_rem_q  <= '0;
+      shift_quot_q <= '0;
+    end else if (state_q == DetSetup && step_q < StepW'(NzcW)) begin
+      if (shift_trial >= {1'b0, ncs_q}) begin
+        shift_rem_q <= NzcW'(shift_trial - {1'b0, ncs_q});
+        shift_quot_q[shift_bit] <= 1'b1;
+      end else begin
+        shift_rem_q <= shift_trial[NzcW-1:0];
+      end
+    end
+  end
+
+  // window set-up, settled by the end of the set-up phase
+  logic [BaseW-1:0] base_q;
+  logic [WindowCountW-1:0] windows_q;
+  logic [NzcW:0] span_q;
+  logic [NzcW:0] top_q;
+  logic [ScaledW-1:0] top_scaled_q;
+  logic [ScaledW-1:0] ncs_scaled_q;
+  sixteenth_t ncs_sixteenth;
+  logic [BoundW-1:0] ncs_bound;
+  logic [BaseW-1:0] base_room;
+
+  assign base_room = BaseW'(MaxWindows) - base_q;
+  assign ncs_sixteenth = SixteenthW'((ncs_scaled_q + ScaledW'(2048)) >> 12);
+  assign ncs_bound = BoundW'((ncs_sixteenth + SixteenthW'(15)) >> 4);
+
+  always_ff @(posedge clk) begin
+    base_q <= BaseW'(job_q.root_pos * shifts);
+    if (base_q >= BaseW'(MaxWindows)) windows_q <= '0;
+    else if (BaseW'(shifts) < base_room) windows_q <= WindowCountW'(shifts);
+    else windows_q <= WindowCountW'(base_room);
+    span_q <= (NzcW + 1)'(SpanW'(windows_q - 1'b1) * SpanW'(ncs_q));
+    top_q <= {1'b0, nzc} - span_q;
+    top_scaled_q <= job_q.short_seq ? ScaledW'(top_q * ScaleShort) : ScaledW'(top_q * ScaleLong);
+    ncs_scaled_q <= job_q.short_seq ? ScaledW'(ncs_q * ScaleShort) : ScaledW'(ncs_q * ScaleLong);
+  end
+
+  // pre-threshold and absolute threshold per root
+  logic [FactorW-1:0] factor_a;
+  logic [PdpSumW-1:0] factor_b;
+  logic [PreW-1:0] factor_product;
+  logic [PreW-1:0] pre_round;
+  logic [PreW-1:0] pre_scaled_q;
+  logic [LimitW-1:0] limit_q;
+  logic [ThreshProdW-1:0] thresh_a_sum_q;
+  logic [PdpSumW-1:0] noise_sum_q;
+
+  assign factor_a = (state_q == DetSetup) ? pre_thresh_q : thresh_a_q;
+  assign factor_b = (state_q == DetSetup) ? job_q.total : noise_sum_q;
+
+  ykp_det_mult #(
+      .AW(FactorW),
+      .BW(PdpSumW)
+  ) u_factor_mult (
+      .clk(clk),
+      .a(factor_a),
+      .b(factor_b),
+      .product(factor_product)
+  );
+
+  // a point is below when point * M * 256 < PRE_THRESH * total
+  assign pre_round = job_q.short_seq ? factor_product + PreW'(2 ** 16 - 1) :
+      factor_product + PreW'(2 ** 18 - 1);
+
+  always_ff @(posedge clk) begin
+    if (state_q == DetSetup) begin
+      pre_scaled_q <= job_q.short_seq ? (pre_round >> 16) : (pre_round >> 18);
+      limit_q <= (pre_scaled_q > PreW'(2 ** PdpW)) ? LimitW'(2 ** PdpW) : LimitW'(pre_scaled_q);
+    end
+    if (state_q == DetNoise) thresh_a_sum_q <= factor_product;
+  end
+
+  // B compares with peak * 2^exp, so it is scaled by the exponent once per root
+  logic [LimitW-1:0] b_level_q;
+  logic [  ExpW-1:0] exp_magnitude_q;
+  logic [LimitW-1:0] b_mask_q;
+  logic [LimitW-1:0] b_sum_q;
+  logic [2*PdpW-1:0] b_shifted_q;
+
+  always_ff @(posedge clk) begin
+    exp_magnitude_q <= job_q.root_exp[ExpW-1] ? ExpW'(-job_q.root_exp) : job_q.root_exp;
+    b_mask_q <= (LimitW'(1) << exp_magnitude_q) - 1'b1;
+    b_sum_q <= {1'b0, thresh_b_q} + b_mask_q;
+    b_shifted_q <= {{PdpW{1'b0}}, thresh_b_q} << exp_magnitude_q;
+    if (!job_q.root_exp[ExpW-1]) b_level_q <= b_sum_q >> exp_magnitude_q;
+    else if (b_shifted_q[2*PdpW-1:PdpW] != '0) b_level_q <= LimitW'(2 ** PdpW);
+    else b_level_q <= LimitW'(b_shifted_q);
+  end
+
+  // window lanes: lane 0 takes points 0..M/2-1, lane 1 points M/2..M-1
+  logic lane_init;
+  logic seek_step;
+  logic [1:0][BoundW-1:0] lane_bound;
+  logic [1:0] lane_point_valid;
+  logic [1:0][PointW-1:0] lane_index;
+  pdp_t [1:0] lane_prev;
+  pdp_t [1:0] lane_value;
+  pdp_t [1:0] lane_next;
+  logic lane_flush;
+  logic table_rd_en;
+  logic [WindowW-1:0] table_rd_addr;
+  window_t [1:0] table_rd_data;
+  logic [1:0][MaxWindows-1:0] table_valid;
+
+  assign lane_init = (state_q == DetSetup) && (step_q == StepW'(SetupCycles - 1));
+  assign seek_step = (state_q == DetSeek) && (lane_bound[1] <= half_points);
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    ykp_det_lane u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .init(lane_init),
+        .init_window(windows_q != '0),
+        .init_bound((ncs_q == '0 || windows_q == '0) ? NoBound : ncs_bound),
+        .init_scaled(top_scaled_q),
+        .windows(windows_q),
+        .ncs_scaled(ncs_scaled_q),
+        .seek_step(lane == 1 ? seek_step : 1'b0),
+        .bound(lane_bound[lane]),
+        .point_valid(lane_point_valid[lane]),
+        .point_index(lane_index[lane]),
+        .point_prev(lane_prev[lane]),
+        .point_value(lane_value[lane]),
+        .point_next(lane_next[lane]),
+        .flush(lane_flush),
+        .table_rd_en(table_rd_en),
+        .table_rd_addr(table_rd_addr),
+        .table_rd_data(table_rd_data[lane]),
+        .table_valid(table_valid[lane])
+    );
+  end
+
+  // control
+  logic buf_free_q;
+  logic slot_free_q;
+  logic group_pass;
+  logic noise_last;
+  logic eval_done;
+  logic eval_reads_done;
+
+  assign noise_last = (step_q == StepW'(NoiseCycles - 1));
+  assign eval_reads_done = (read_q > windows_q);
+  assign eval_done = eval_reads_done && (step_q == StepW'(EvalDrainCycles - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= DetIdle;
+      step_q <= '0;
+      word_q <= '0;
+      read_q <= '0;
+      buf_free_q <= 1'b0;
+      slot_free_q <= 1'b0;
+    end else begin
+      buf_free_q  <= 1'b0;
+      slot_free_q <= 1'b0;
+      unique case (state_q)
+        DetIdle: begin
+          step_q <= '0;
+          if (accept) state_q <= (done.done.kind == ItemEnd) ? DetSummary : DetSetup;
+        end
+        DetSetup: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepW'(SetupCycles - 1)) state_q <= DetSeek;
+        end
+        DetSeek: begin
+          word_q <= '0;
+          if (!seek_step) state_q <= DetPass;
+        end
+        DetPass: begin
+          word_q <= word_q + 1'b1;
+          step_q <= '0;
+          if (BoundW'(word_q) == half_points - 1'b1) state_q <= DetDrain;
+        end
+        DetDrain: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepW'(DrainCycles - 1)) begin
+            buf_free_q <= 1'b1;
+            step_q <= '0;
+            state_q <= DetNoise;
+          end
+        end
+        DetNoise: begin
+          step_q <= step_q + 1'b1;
+          read_q <= '0;
+          if (noise_last) begin
+            step_q  <= '0;
+            state_q <= (group_pass && windows_q != '0) ? DetEval : DetFinish;
+          end
+        end
+        DetEval: begin
+          if (!eval_reads_done) read_q <= read_q + 1'b1;
+          else step_q <= step_q + 1'b1;
+          if (eval_done) state_q <= DetFinish;
+        end
+        DetFinish: begin
+          state_q <= DetIdle;
+        end
+        DetSummary: begin
+          state_q <= DetRelease;
+        end
+        DetRelease: begin
+          slot_free_q <= 1'b1;
+          state_q <= DetIdle;
+        end
+        default: state_q <= DetIdle;
+      endcase
+    end
+  end
+
+  // pdp reads, one word of two points per cycle
+  assign pdp_rd.en = (state_q == DetPass);
+  assign pdp_rd.cell_id = job_q.cell_id;
+  assign pdp_rd.buffer = job_q.pdp_buf;
+  assign pdp_rd.addr = word_q;
+
+  logic [PdpRdLat-1:0] rd_valid_q;
+  logic [PdpRdLat-1:0] rd_first_q;
+  logic [PdpRdLat-1:0] rd_last_q;
+  logic [PdpRdLat-1:0][WordAddrW-1:0] rd_word_q;
+  logic point_valid_q;
+  logic point_first_q;
+  logic point_last_q;
+  logic [WordAddrW-1:0] point_word_q;
+  pdp_t [1:0] point_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_q <= '0;
+      point_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= {rd_valid_q[PdpRdLat-2:0], pdp_rd.en};
+      point_valid_q <= rd_valid_q[PdpRdLat-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_first_q <= {rd_first_q[PdpRdLat-2:0], (word_q == '0)};
+    rd_last_q <= {rd_last_q[PdpRdLat-2:0], (BoundW'(word_q) == half_points - 1'b1)};
+    rd_word_q <= {rd_word_q[PdpRdLat-2:0], word_q};
+    point_first_q <= rd_first_q[PdpRdLat-1];
+    point_last_q <= rd_last_q[PdpRdLat-1];
+    point_word_q <= rd_word_q[PdpRdLat-1];
+    point_q <= pdp_rd.rdata;
+  end
+
+  // noise, largest point and sum of the points below the pre-threshold
+  logic [PdpW:0] pair_sum_q;
+  logic [1:0] pair_count_q;
+  pdp_t pair_max_q;
+  logic pair_valid_q;
+  logic [CountPtsW-1:0] noise_count_q;
+  pdp_t max_q;
+  logic [1:0] below;
+
+  always_ff @(posedge clk) begin
+    below[0] <= ({1'b0, pdp_rd.rdata[0]} < limit_q);
+    below[1] <= ({1'b0, pdp_rd.rdata[1]} < limit_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pair_valid_q <= 1'b0;
+    else pair_valid_q <= point_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    pair_sum_q   <= (below[0] ? {1'b0, point_q[0]} : '0) + (below[1] ? {1'b0, point_q[1]} : '0);
+    pair_count_q <= {1'b0, below[0]} + {1'b0, below[1]};
+    pair_max_q   <= (point_q[1] > point_q[0]) ? point_q[1] : point_q[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == DetSetup) begin
+      noise_sum_q <= '0;
+      noise_count_q <= '0;
+      max_q <= '0;
+    end else if (pair_valid_q) begin
+      noise_sum_q   <= noise_sum_q + PdpSumW'(pair_sum_q);
+      noise_count_q <= noise_count_q + CountPtsW'(pair_count_q);
+      if (pair_max_q > max_q) max_q <= pair_max_q;
+    end
+  end
+
+  // lane inputs; the last point of each lane is taken once the run ends
+  pdp_t [1:0] lane_cur_q;
+  pdp_t [1:0] lane_prev_q;
+  pdp_t [1:0] first_point_q;
+  pdp_t [1:0] last_point_q;
+  logic [WordAddrW-1:0] lane_word_q;
+  logic tail_q;
+  logic flush_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_q  <= 1'b0;
+      flush_q <= 1'b0;
+    end else begin
+      tail_q  <= point_valid_q && point_last_q;
+      flush_q <= tail_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (point_valid_q) begin
+      lane_cur_q  <= point_q;
+      lane_prev_q <= point_first_q ? '0 : lane_cur_q;
+      lane_word_q <= point_word_q;
+      if (point_first_q) first_point_q <= point_q;
+      if (point_last_q) last_point_q <= point_q;
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane_input
+    assign lane_point_valid[lane] = (point_valid_q && !point_first_q) || tail_q;
+    assign lane_index[lane] = (lane == 0) ? PointW'(lane_word_q) :
+        PointW'(lane_word_q) + PointW'(half_points);
+    assign lane_prev[lane] = lane_prev_q[lane];
+    assign lane_value[lane] = lane_cur_q[lane];
+    assign lane_next[lane] = tail_q ? first_point_q[1-lane] : point_q[lane];
+  end
+
+  assign lane_flush = flush_q;
+
+  // noise = floor(sum / count), one quotient bit per cycle
+  logic [PdpW-1:0] quot_q;
+  logic [PdpW-1:0] dividend_q;
+  logic [CountPtsW-1:0] rem_q;
+  logic [CountPtsW:0] rem_trial;
+  pdp_t noise_q;
+
+  assign rem_trial = {rem_q, dividend_q[PdpW-1]};
+
+  always_ff @(posedge clk) begin
+    if (state_q == DetDrain) begin
+      rem_q <= CountPtsW'(noise_sum_q[PdpSumW-1:PdpW]);
+      dividend_q <= noise_sum_q[PdpW-1:0];
+      quot_q <= '0;
+    end else if (state_q == DetNoise && step_q < StepW'(PdpW)) begin
+      dividend_q <= {dividend_q[PdpW-2:0], 1'b0};
+      if (rem_trial >= {1'b0, noise_count_q}) begin
+        rem_q  <= CountPtsW'(rem_trial - {1'b0, noise_count_q});
+        quot_q <= {quot_q[PdpW-2:0], 1'b1};
+      end else begin
+        rem_q  <= rem_trial[CountPtsW-1:0];
+        quot_q <= {quot_q[PdpW-2:0], 1'b0};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == DetNoise && noise_last) noise_q <= (noise_count_q == '0) ? '0 : quot_q;
+  end
+
+  // group threshold on the largest point
+  logic [GroupW-1:0] group_product;
+
+  ykp_det_mult #(
+      .AW(CountPtsW),
+      .BW(PdpW)
+  ) u_group_mult (
+      .clk(clk),
+      .a(noise_count_q),
+      .b(max_q),
+      .product(group_product)
+  );
+
+  assign group_pass = (ThreshProdW'({group_product, 8'h00}) >= thresh_a_sum_q);
+
+  // window table read-out: entry windows-1 first, then 0..windows-1
+  logic [PdpRdLat-1:0] tr_valid_q;
+  logic [PdpRdLat-1:0][WindowCountW-1:0] tr_order_q;
+  logic [PdpRdLat-1:0][WindowW-1:0] tr_addr_q;
+
+  assign table_rd_en   = (state_q == DetEval) && !eval_reads_done;
+  assign table_rd_addr = (read_q == '0) ? WindowW'(windows_q - 1'b1) : WindowW'(read_q - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tr_valid_q <= '0;
+    else tr_valid_q <= {tr_valid_q[PdpRdLat-2:0], table_rd_en};
+  end
+
+  always_ff @(posedge clk) begin
+    tr_order_q <= {tr_order_q[PdpRdLat-2:0], read_q};
+    tr_addr_q  <= {tr_addr_q[PdpRdLat-2:0], table_rd_addr};
+  end
+
+  // merge the two lanes; a window across M/2 has a part in each
+  window_t merged;
+  logic take_high;
+  logic [WindowW-1:0] merge_addr;
+
+  assign merge_addr = tr_addr_q[PdpRdLat-1];
+  assign take_high = table_valid[1][merge_addr] &&
+      (!table_valid[0][merge_addr] || table_rd_data[1].peak > table_rd_data[0].peak);
+
+  always_comb begin
+    merged = take_high ? table_rd_data[1] : table_rd_data[0];
+    if (merged.position == '0) merged.left = last_point_q[1];
+    else if ({1'b0, merged.position} == half_points) merged.left = last_point_q[0];
+  end
+
+  window_t merged_q;
+  logic merged_valid_q;
+  logic [WindowCountW-1:0] merged_order_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) merged_valid_q <= 1'b0;
+    else merged_valid_q <= tr_valid_q[PdpRdLat-1];
+  end
+
+  always_ff @(posedge clk) begin
+    merged_q <= merged;
+    merged_order_q <= tr_order_q[PdpRdLat-1];
+  end
+
+  // each window is evaluated with the windows on either side
+  pdp_t low_peak_q;
+  logic [PointW-1:0] low_position_q;
+  window_t cur_q;
+  pdp_t first_peak_q;
+  logic [PointW-1:0] first_position_q;
+  logic tail_eval_q;
+  logic ev_valid_q;
+  logic [WindowW-1:0] ev_index_q;
+  window_t ev_window_q;
+  pdp_t ev_low_peak_q;
+  logic [PointW-1:0] ev_low_position_q;
+  pdp_t ev_high_peak_q;
+  logic [PointW-1:0] ev_high_position_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_eval_q <= 1'b0;
+      ev_valid_q  <= 1'b0;
+    end else begin
+      tail_eval_q <= merged_valid_q && (merged_order_q == windows_q);
+      ev_valid_q  <= (merged_valid_q && merged_order_q >= WindowCountW'(2)) || tail_eval_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merged_valid_q) begin
+      if (merged_order_q == '0) begin
+        low_peak_q <= merged_q.peak;
+        low_position_q <= merged_q.position;
+      end else if (merged_order_q == WindowCountW'(1)) begin
+        cur_q <= merged_q;
+        first_peak_q <= merged_q.peak;
+        first_position_q <= merged_q.position;
+      end else begin
+        low_peak_q <= cur_q.peak;
+        low_position_q <= cur_q.position;
+        cur_q <= merged_q;
+      end
+    end
+    if (tail_eval_q) begin
+      ev_index_q <= WindowW'(windows_q - 1'b1);
+      ev_window_q <= cur_q;
+      ev_low_peak_q <= low_peak_q;
+      ev_low_position_q <= low_position_q;
+      ev_high_peak_q <= first_peak_q;
+      ev_high_position_q <= first_position_q;
+    end else begin
+      ev_index_q <= WindowW'(merged_order_q - WindowCountW'(2));
+      ev_window_q <= cur_q;
+      ev_low_peak_q <= low_peak_q;
+      ev_low_position_q <= low_position_q;
+      ev_high_peak_q <= merged_q.peak;
+      ev_high_position_q <= merged_q.position;
+    end
+  end
+
+  logic out_valid;
+  logic out_detect;
+  logic [WindowW-1:0] out_index;
+  pdp_t out_peak;
+  logic [TaW-1:0] out_advance;
+
+  ykp_det_eval u_eval (
+      .clk(clk),
+      .rst_n(rst_n),
+      .short_seq(job_q.short_seq),
+      .noise_count(noise_count_q),
+      .thresh_a_sum(thresh_a_sum_q),
+      .thresh_b_level(b_level_q),
+      .sidelobe(sidelobe_q),
+      .ncs_length(ncs_sixteenth),
+      .in_valid(ev_valid_q),
+      .in_index(ev_index_q),
+      .in_window(ev_window_q),
+      .in_low_peak(ev_low_peak_q),
+      .in_low_position(ev_low_position_q),
+      .in_high_peak(ev_high_peak_q),
+      .in_high_position(ev_high_position_q),
+      .out_valid(out_valid),
+      .out_detect(out_detect),
+      .out_index(out_index),
+      .out_peak(out_peak),
+      .out_advance(out_advance)
+  );
+
+  // per-slot summary state
+  logic [NumCells-1:0][NumSlots-1:0][CountSlotW-1:0] roots_done_q;
+  logic [NumCells-1:0][NumSlots-1:0][CountSlotW-1:0] detections_q;
+  pdp_t [NumCells-1:0][NumSlots-1:0] noise_max_q;
+  exp_t [NumCells-1:0][NumSlots-1:0] exp_q;
+  logic detection;
+
+  assign detection = out_valid && out_detect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      roots_done_q <= '0;
+      detections_q <= '0;
+      noise_max_q <= '0;
+      exp_q <= '0;
+    end else if (state_q == DetSummary) begin
+      roots_done_q[job_q.cell_id][job_q.slot] <= '0;
+      detections_q[job_q.cell_id][job_q.slot] <= '0;
+      noise_max_q[job_q.cell_id][job_q.slot] <= '0;
+      exp_q[job_q.cell_id][job_q.slot] <= '0;
+    end else begin
+      if (detection) begin
+        detections_q[job_q.cell_id][job_q.slot] <= detections_q[job_q.cell_id][job_q.slot] + 1'b1;
+      end
+      if (state_q == DetFinish) begin
+        roots_done_q[job_q.cell_id][job_q.slot] <= roots_done_q[job_q.cell_id][job_q.slot] + 1'b1;
+        exp_q[job_q.cell_id][job_q.slot] <= job_q.root_exp;
+        if (noise_q > noise_max_q[job_q.cell_id][job_q.slot]) begin
+          noise_max_q[job_q.cell_id][job_q.slot] <= noise_q;
+        end
+      end
+    end
+  end
+
+  // records
+  record_t detection_rec;
+  record_t summary_rec;
+  logic [RootPosW-1:0] preamble;
+
+  assign preamble = RootPosW'(base_q) + RootPosW'(out_index);
+
+  always_comb begin
+    detection_rec = '0;
+    detection_rec.rec_type = RecDetection;
+    detection_rec.tag = tag_q;
+    detection_rec.subframe = subframe_q;
+    detection_rec.payload[0][5:0] = preamble;
+    detection_rec.payload[0][13:8] = job_q.root_pos;
+    detection_rec.payload[0][25:16] = job_q.root;
+    detection_rec.payload[0][47:32] = out_advance;
+    detection_rec.payload[1][31:0] = out_peak;
+    detection_rec.payload[1][37:32] = job_q.root_exp;
+    detection_rec.payload[2][31:0] = noise_q;
+  end
+
+  always_comb begin
+    summary_rec = '0;
+    summary_rec.rec_type = RecSummary;
+    summary_rec.tag = tag_q;
+    summary_rec.subframe = subframe_q;
+    summary_rec.payload[0][2:0] = job_q.status;
+    summary_rec.payload[0][14:8] = roots_done_q[job_q.cell_id][job_q.slot];
+    summary_rec.payload[0][22:16] = detections_q[job_q.cell_id][job_q.slot];
+    summary_rec.payload[1][31:0] = noise_max_q[job_q.cell_id][job_q.slot];
+    summary_rec.payload[1][37:32] = exp_q[job_q.cell_id][job_q.slot];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rec.det_valid <= 1'b0;
+    else rec.det_valid <= detection || (state_q == DetSummary);
+  end
+
+  always_ff @(posedge clk) begin
+    rec.det_cell <= job_q.cell_id;
+    rec.det_rec  <= (state_q == DetSummary) ? summary_rec : detection_rec;
+  end
+
+  // releases
+  assign releases.buf_free   = buf_free_q;
+  assign releases.buf_cell   = job_q.cell_id;
+  assign releases.buf_index  = job_q.pdp_buf;
+  assign releases.slot_free  = slot_free_q;
+  assign releases.slot_cell  = job_q.cell_id;
+  assign releases.slot_index = job_q.slot;
+
+  logic unused_fields;
+  assign unused_fields = ^{job_q.kind, lane_bound[0], accept_cfg.budget, accept_cfg.root_count,
+                           accept_cfg.two_reps, accept_cfg.short_seq, accept_cfg.freq_shift,
+                           accept_cfg.cp_length, accept_cfg.sample_offset};
+
+endmodule
