@@ -1,0 +1,398 @@
+// the bench computes in wide integers and its models update their own state with blocking
+// writes on clock edges, read by no design process
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+// the bench classes live in their package
+/* verilator lint_off DECLFILENAME */
+package ykp_tb_pkg;
+
+  localparam int unsigned NumCells = 2;
+  localparam int unsigned RecWords = 4;
+
+  typedef logic [RecWords-1:0][63:0] rec_t;
+
+  // check counters
+  int unsigned passed_count;
+  int unsigned failed_count;
+
+  function automatic void check_pass();
+    passed_count++;
+  endfunction
+
+  // under Verilator a failure is printed with $display, because its $error upset the
+  // nonblocking writes pending in the calling process; the closing line carries the verdict
+  function automatic void check_fail(string message);
+    failed_count++;
+`ifdef VERILATOR
+    $display("%%Error: [%0t] %s", $time, message);
+`else
+    $error("%s", message);
+`endif
+  endfunction
+
+  function automatic void check_equal(string what, longint unsigned observed,
+                                      longint unsigned expected);
+    if (observed == expected) begin
+      check_pass();
+    end else begin
+      check_fail($sformatf("%s: expected 0x%0h, observed 0x%0h", what, expected, observed));
+    end
+  endfunction
+
+  function automatic void check_true(string what, bit condition);
+    if (condition) begin
+      check_pass();
+    end else begin
+      check_fail(what);
+    end
+  endfunction
+
+  // xorshift generator, so that every simulator draws the same sequence from one seed
+  class ykp_tb_rng;
+    int unsigned state;
+
+    function new(int unsigned seed);
+      state = seed ^ 32'h9E37_79B9;
+      if (state == 0) state = 32'h1234_5678;
+      void'(next());
+      void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      if (limit == 0) return 0;
+      return next() % limit;
+    endfunction
+
+    function bit percent(int unsigned chance);
+      return below(100) < chance;
+    endfunction
+  endclass
+
+  function automatic string rec_text(rec_t rec);
+    return $sformatf("%016h %016h %016h %016h", rec[0], rec[1], rec[2], rec[3]);
+  endfunction
+
+  // expected records of one cell, from the model
+  class ykp_tb_expect;
+    rec_t record[$];
+    rec_t mask[$];
+    int unsigned line[$];
+  endclass
+
+  typedef struct {
+    int cell_id;
+    int unsigned subframe;
+    longint unsigned beat;
+  } last_beat_t;
+
+  class ykp_tb_scoreboard;
+    ykp_tb_expect expect_list[NumCells];
+
+    // progress of the current run
+    int unsigned position[NumCells];
+    int unsigned dropped[NumCells];
+    int unsigned extra[NumCells];
+    int unsigned mismatches[NumCells];
+    int unsigned written[NumCells];
+    int unsigned write_errors[NumCells];
+    int unsigned next_seq[NumCells];
+
+    // records in ring order, for the software reads
+    rec_t ring_record[NumCells][int unsigned];
+    bit ring_error[NumCells][int unsigned];
+
+    // report ring registers as last written by the host
+    longint unsigned rring_base[NumCells];
+    int unsigned rring_log2[NumCells];
+
+    // latency
+    last_beat_t last_beats[$];
+    longint unsigned stream_start;
+    bit streaming;
+    longint unsigned latency_bound;
+    longint unsigned latency_max;
+    int unsigned latency_count;
+    bit verbose;
+
+    function new();
+      foreach (expect_list[c]) expect_list[c] = new();
+      verbose = 0;
+      latency_bound = 0;
+      stream_start = 0;
+      clear_run();
+    endfunction
+
+    function void clear_run();
+      foreach (position[c]) begin
+        position[c] = 0;
+        dropped[c] = 0;
+        extra[c] = 0;
+        mismatches[c] = 0;
+        written[c] = 0;
+        write_errors[c] = 0;
+        next_seq[c] = 0;
+        ring_record[c].delete();
+        ring_error[c].delete();
+        rring_base[c] = 0;
+        rring_log2[c] = 0;
+      end
+      streaming = 0;
+      latency_max = 0;
+      latency_count = 0;
+    endfunction
+
+    function int unsigned expected_total();
+      int unsigned total = 0;
+      foreach (expect_list[c]) total += expect_list[c].record.size();
+      return total;
+    endfunction
+
+    function int unsigned consumed_total();
+      int unsigned total = 0;
+      foreach (position[c]) total += position[c];
+      return total;
+    endfunction
+
+    function bit all_seen();
+      foreach (position[c]) if (position[c] < expect_list[c].record.size()) return 0;
+      return 1;
+    endfunction
+
+    // expected.txt
+    function bit load_expected(string path);
+      int fd;
+      string text;
+      string keyword;
+      int line_number = 0;
+      bit have_mask = 0;
+      rec_t pending_mask;
+      rec_t words;
+      logic [63:0] w0, w1, w2, w3;
+      int cell_id;
+      int mask_cell;
+      int fields;
+
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        check_fail($sformatf("cannot open %s", path));
+        return 0;
+      end
+      while ($fgets(
+          text, fd
+      ) > 0) begin
+        line_number++;
+        keyword = "";
+        fields  = $sscanf(text, "%s", keyword);
+        if (fields < 1 || keyword.len() == 0 || keyword[0] == "#") continue;
+        if (keyword == "MASK") begin
+          fields = $sscanf(text, "MASK %d %h %h %h %h", mask_cell, w0, w1, w2, w3);
+          pending_mask = {w3, w2, w1, w0};
+          if (fields != 5 || mask_cell < 0 || mask_cell >= NumCells) begin
+            check_fail($sformatf("%s line %0d: cannot parse '%s'", path, line_number, text));
+            $fclose(fd);
+            return 0;
+          end
+          have_mask = 1;
+          continue;
+        end
+        fields = $sscanf(text, "%d %h %h %h %h", cell_id, w0, w1, w2, w3);
+        words  = {w3, w2, w1, w0};
+        if (fields != 5 || cell_id < 0 || cell_id >= NumCells) begin
+          check_fail($sformatf("%s line %0d: cannot parse '%s'", path, line_number, text));
+          $fclose(fd);
+          return 0;
+        end
+        if (have_mask && mask_cell != cell_id) begin
+          check_fail($sformatf(
+                     "%s line %0d: mask of cell %0d before a record of cell %0d",
+                     path,
+                     line_number,
+                     mask_cell,
+                     cell_id
+                     ));
+        end
+        expect_list[cell_id].record.push_back(words);
+        expect_list[cell_id].mask.push_back(have_mask ? pending_mask : '1);
+        expect_list[cell_id].line.push_back(line_number);
+        have_mask = 0;
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    function void add_last_beat(int cell_id, int unsigned subframe, longint unsigned beat);
+      last_beat_t entry;
+      entry.cell_id = cell_id;
+      entry.subframe = subframe;
+      entry.beat = beat;
+      last_beats.push_back(entry);
+    endfunction
+
+    // cycle at which the block takes beat k of the lanes
+    function longint unsigned beat_cycle(longint unsigned beat);
+      return stream_start + (125 * beat) / 96;
+    endfunction
+
+    // a record whose write response arrived, in write order of its cell
+    function void record_written(int cell_id, longint unsigned address, rec_t rec, bit error,
+                                 longint unsigned cycle);
+      int unsigned ring_index = written[cell_id] & 16'hFFFF;
+      longint unsigned expected_address;
+      int unsigned ring_size = 1 << (rring_log2[cell_id] > 12 ? 12 : rring_log2[cell_id]);
+
+      expected_address = rring_base[cell_id] + 32 * (ring_index % ring_size);
+      check_equal($sformatf("cell %0d record %0d address", cell_id, written[cell_id]), address,
+                  expected_address);
+      ring_record[cell_id][ring_index] = rec;
+      ring_error[cell_id][ring_index]  = error;
+      written[cell_id]++;
+      if (error) write_errors[cell_id]++;
+      if (verbose) $display("[%0d] cell %0d wrote record %s", cycle, cell_id, rec_text(rec));
+      measure_latency(cell_id, rec, cycle);
+      compare(cell_id, rec);
+    endfunction
+
+    function void measure_latency(int cell_id, rec_t rec, longint unsigned cycle);
+      int unsigned rec_type = rec[0][7:0];
+      int unsigned subframe = rec[0][47:32];
+      longint unsigned latency;
+
+      if (!streaming || (rec_type != 1 && rec_type != 2)) return;
+      foreach (last_beats[i]) begin
+        if (last_beats[i].cell_id == cell_id && last_beats[i].subframe == subframe) begin
+          latency = cycle - beat_cycle(last_beats[i].beat);
+          latency_count++;
+          if (latency > latency_max) latency_max = latency;
+          $display("latency cell %0d subframe %0d type %0d seq %0d: %0d cycles", cell_id, subframe,
+                   rec_type, rec[0][31:16], latency);
+          if (latency_bound != 0) begin
+            check_true($sformatf(
+                       "cell %0d subframe %0d record seq %0d latency %0d above bound %0d",
+                       cell_id,
+                       subframe,
+                       rec[0][31:16],
+                       latency,
+                       latency_bound
+                       ), latency <= latency_bound);
+          end
+          return;
+        end
+      end
+    endfunction
+
+    function bit masked_equal(rec_t observed, rec_t expected, rec_t mask);
+      return ((observed ^ expected) & mask) == '0;
+    endfunction
+
+    function void compare(int cell_id, rec_t rec);
+      int unsigned seq = rec[0][31:16];
+      bit overflow = rec[0][8];
+      int unsigned gap;
+      int unsigned count = expect_list[cell_id].record.size();
+      rec_t mask;
+
+      // sequence numbers
+      if (rec[0][9] != cell_id[0]) begin
+        check_fail($sformatf(
+                   "cell %0d record with cell field %0d: %s", cell_id, rec[0][9], rec_text(rec)));
+      end
+      gap = (seq - next_seq[cell_id]) & 16'hFFFF;
+      if (gap == 0 && overflow) begin
+        check_fail($sformatf("cell %0d seq %0d: overflow flag set with no gap", cell_id, seq));
+      end else if (gap != 0 && !overflow) begin
+        check_fail($sformatf(
+                   "cell %0d seq %0d: expected seq %0d, no overflow flag (%s)",
+                   cell_id,
+                   seq,
+                   next_seq[cell_id],
+                   gap >= 16'h8000 ? "duplicate" : "missing"
+                   ));
+      end else if (gap >= 16'h8000) begin
+        check_fail($sformatf(
+                   "cell %0d seq %0d: sequence went back from %0d", cell_id, seq, next_seq[cell_id]
+                   ));
+      end else begin
+        check_pass();
+      end
+      next_seq[cell_id] = (seq + 1) & 16'hFFFF;
+
+      // dropped records are skipped in the expected list
+      if (overflow && gap != 0 && gap < 16'h8000) begin
+        for (int unsigned k = 0; k < gap && position[cell_id] < count; k++) begin
+          $display("cell %0d expected record %0d dropped: %s", cell_id, position[cell_id],
+                   rec_text(expect_list[cell_id].record[position[cell_id]]));
+          position[cell_id]++;
+        end
+        dropped[cell_id] += gap;
+      end
+
+      if (position[cell_id] >= count) begin
+        extra[cell_id]++;
+        check_fail($sformatf(
+                   "cell %0d extra record %0d: %s", cell_id, position[cell_id], rec_text(rec)));
+        position[cell_id]++;
+        return;
+      end
+
+      mask = expect_list[cell_id].mask[position[cell_id]];
+      // the model cannot foresee drops caused by software pacing
+      if (overflow && gap != 0) mask[0][8] = 1'b0;
+      if (masked_equal(rec, expect_list[cell_id].record[position[cell_id]], mask)) begin
+        check_pass();
+      end else begin
+        mismatches[cell_id]++;
+        check_fail({
+                   $sformatf(
+                       "cell %0d record %0d (expected.txt line %0d) differs\n",
+                       cell_id,
+                       position[cell_id],
+                       expect_list[cell_id].line[position[cell_id]]
+                   ),
+                   $sformatf(
+                       "  expected %s\n", rec_text(expect_list[cell_id].record[position[cell_id]])
+                   ),
+                   $sformatf("  observed %s\n", rec_text(rec)),
+                   $sformatf("  mask     %s", rec_text(mask))
+                   });
+      end
+      position[cell_id]++;
+    endfunction
+
+    // missing records at the end of a run
+    function void final_check();
+      foreach (expect_list[c]) begin
+        if (position[c] < expect_list[c].record.size()) begin
+          for (int unsigned k = position[c]; k < expect_list[c].record.size(); k++) begin
+            $display("cell %0d missing record %0d (expected.txt line %0d): %s", c, k,
+                     expect_list[c].line[k], rec_text(expect_list[c].record[k]));
+          end
+          check_fail($sformatf(
+                     "cell %0d: %0d of %0d expected records missing",
+                     c,
+                     expect_list[c].record.size() - position[c],
+                     expect_list[c].record.size()
+                     ));
+        end else begin
+          check_pass();
+        end
+        $display("cell %0d: %0d records written, %0d expected, %0d dropped, %0d extra,", c,
+                 written[c], expect_list[c].record.size(), dropped[c], extra[c]);
+        $display("cell %0d: %0d different, %0d write errors", c, mismatches[c], write_errors[c]);
+      end
+      if (latency_count != 0)
+        $display("latency: %0d records, largest %0d cycles", latency_count, latency_max);
+    endfunction
+  endclass
+
+  ykp_tb_scoreboard scoreboard;
+
+endpackage

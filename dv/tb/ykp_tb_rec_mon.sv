@@ -1,0 +1,105 @@
+// the bench computes in wide integers and its models update their own state with blocking
+// writes on clock edges, read by no design process
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+module ykp_tb_rec_mon (
+    input logic                   clk,
+    input logic                   rst_n,
+    input longint unsigned        cycle,
+    input logic            [ 0:0] awid,
+    input logic            [39:0] awaddr,
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic            [63:0] wdata,
+    input logic                   wlast,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic            [ 0:0] bid,
+    input logic            [ 1:0] bresp,
+    input logic                   bvalid,
+    input logic                   bready
+);
+
+  import ykp_tb_pkg::*;
+
+  typedef struct {
+    logic [0:0]  id;
+    logic [39:0] address;
+  } head_t;
+
+  typedef struct {
+    logic [39:0] address;
+    rec_t rec;
+    int unsigned beats;
+  } pending_t;
+
+  head_t aw_queue[$];
+  rec_t w_queue[$];
+  int unsigned w_count_queue[$];
+  rec_t w_open;
+  int unsigned w_beat;
+  pending_t wait_b[2][$];
+  int unsigned responses[2];
+
+  initial begin
+    w_beat = 0;
+    responses[0] = 0;
+    responses[1] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_queue.delete();
+      w_queue.delete();
+      w_count_queue.delete();
+      wait_b[0].delete();
+      wait_b[1].delete();
+      w_beat = 0;
+    end else begin
+      if (awvalid && awready) begin
+        head_t head;
+        head.id = awid;
+        head.address = awaddr;
+        aw_queue.push_back(head);
+      end
+      if (wvalid && wready) begin
+        if (w_beat < RecWords) w_open[w_beat] = wdata;
+        w_beat++;
+        if (wlast) begin
+          w_queue.push_back(w_open);
+          w_count_queue.push_back(w_beat);
+          w_beat = 0;
+          w_open = '0;
+        end
+      end
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        head_t head;
+        pending_t pending;
+        head = aw_queue.pop_front();
+        pending.address = head.address;
+        pending.rec = w_queue.pop_front();
+        pending.beats = w_count_queue.pop_front();
+        wait_b[head.id].push_back(pending);
+      end
+      if (bvalid && bready) begin
+        if (wait_b[bid].size() == 0) begin
+          check_fail($sformatf("B: response on ID %0d with no write complete", bid));
+        end else begin
+          pending_t pending;
+          pending = wait_b[bid].pop_front();
+          responses[bid]++;
+          if (scoreboard != null)
+            scoreboard.record_written(int'(bid), longint'(pending.address), pending.rec,
+                                      bresp != 2'b00, cycle);
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned in_flight();
+    return aw_queue.size() + w_queue.size() + wait_b[0].size() + wait_b[1].size();
+  endfunction
+
+endmodule
