@@ -11,7 +11,8 @@ IHP_TECH_LEF := $(IHP_LIB)/sg13g2_stdcell/lef/sg13g2_tech.lef
 IHP_SRAM_SLOW := $(IHP_LIB)/sg13g2_sram/lib/RM_IHPSG13_1P_1024x64_c2_bm_bist_slow_1p08V_125C.lib \
                  $(IHP_LIB)/sg13g2_sram/lib/RM_IHPSG13_2P_512x32_c2_bm_bist_slow_1p08V_125C.lib \
                  $(IHP_LIB)/sg13g2_sram/lib/RM_IHPSG13_2P_1024x32_c2_bm_bist_slow_1p08V_125C.lib \
-                 $(IHP_LIB)/sg13g2_sram/lib/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib
+                 $(IHP_LIB)/sg13g2_sram/lib/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib \
+                 $(IHP_LIB)/sg13g2_sram/lib/RM_IHPSG13_2P_64x32_c2_slow_1p08V_125C.lib
 
 # sim_run: file list, testbench top, seed, extra words (plusargs, defines)
 # The design under test starts from a random state drawn from the seed.
@@ -21,13 +22,13 @@ sim_run = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3
 sim_unit = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) -initreg random:$(3) $(4)
 
 # elab_check: file list, top; refuses latches, loops, undriven and multiply driven nets
-elab_check = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches -f $(1)
+elab_check = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches -F $(1)
 
 # synth_run: file list, top, constraints, output folder
 synth_run = $(SYNTHESIS) --top $(2) --lib $(IHP_STD_SLOW) $(addprefix --lib ,$(IHP_SRAM_SLOW)) \
 	--lef $(IHP_TECH_LEF) --sdc $(3) --same-polarity --threads $$(nproc) \
 	-D YKP_SRAM_MACROS \
-	--stat $(4)/cells.txt -o $(4)/ykp_top.v -f $(1) 2>&1 | tee $(4)/synth.log
+	--stat $(4)/cells.txt -o $(4)/ykp_top.v -F $(1) 2>&1 | tee $(4)/synth.log
 
 # tool presence check, so a missing tool fails the target
 tools_check = command -v $(SIMULATOR) >/dev/null && command -v $(SYNTHESIS) >/dev/null
