@@ -1,0 +1,75 @@
+# Yakima-PRACH build and test entry points. Tool commands live in tools/tools.mk.
+
+include tools/tools.mk
+
+RTL_LIST := rtl/ykp.f
+CHK_LIST := rtl/ykp_chk.f
+BUILD := build
+PYTHON ?= python3
+SEED ?= 1
+
+.PHONY: all lint lint-verilator lint-slang elab test test-run synth mutants clean
+
+all: lint test elab
+
+# lint: Verilator -Wall and slang on each shipped build (RTL alone, RTL with its bound checkers)
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module ykp_top -F $(RTL_LIST)
+	verilator --lint-only -Wall --top-module ykp_top -F $(RTL_LIST) -F $(CHK_LIST)
+
+lint-slang:
+	slang --quiet --top ykp_top -F $(RTL_LIST)
+	slang --quiet --top ykp_top -F $(RTL_LIST) -F $(CHK_LIST)
+
+# elab: synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets
+elab:
+	@$(tools_check) || { echo "synthesis tool missing"; exit 1; }
+	$(call elab_check,$(RTL_LIST),ykp_top)
+
+# test: unit and top-level tests in the simulator, one top-level test also under Verilator
+RESULTS := $(BUILD)/results
+JOBS ?= $(shell nproc)
+UNIT_TESTS := rootgen fft_core ifft2 decim
+TOP_TESTS := regs desc_err axi_err abort long_one_root short_one_root
+TOP_RESET_TESTS := long_one_root
+VERILATOR_TESTS := long_one_root
+ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%)
+TOP_SIM = $(call sim_run,dv/tb/tb.f,tb,$(SEED),)
+
+test:
+	@$(tools_check) || { echo "simulator missing"; exit 1; }
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(ALL_TESTS:%=$(RESULTS)/%.run)
+	@$(PYTHON) dv/summarize.py $(RESULTS) "$(ALL_TESTS)" dv/known_issues.txt
+
+# record a result: name, command
+define record
+	@echo "running $(1)"
+	@if $(2) > $(RESULTS)/$(1).log 2>&1; then touch $(RESULTS)/$(1).pass; echo "pass $(1)"; \
+	else touch $(RESULTS)/$(1).fail; echo "fail $(1) (log $(RESULTS)/$(1).log)"; fi
+endef
+
+$(RESULTS)/unit_%.run:
+	$(call record,unit_$*,UNIT_OUT=$(BUILD)/unit dv/unit/run_unit.sh $* $(SEED) -- \
+		$(call sim_unit,files.f,ykp_$*_tb,$(SEED),ykp_$*,+items=items.txt +bins=bins.hex))
+
+$(RESULTS)/top_%.run:
+	$(call record,top_$*,$(PYTHON) dv/run_case.py $* --seed $(SEED) --sim-cmd "$(TOP_SIM)")
+
+# reset in mid-traffic, between the occasion's records
+$(RESULTS)/reset_%.run:
+	$(call record,reset_$*,$(PYTHON) dv/run_case.py $* --seed 3 --tag _reset \
+		--plusarg +reset_after=161700 --sim-cmd "$(call sim_run,dv/tb/tb.f,tb,3,)")
+
+$(RESULTS)/vl_%.run:
+	$(call record,vl_$*,$(PYTHON) dv/run_case.py $* --seed 2)
+
+# synth: full-size synthesis and timing estimate at the slow corner
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call synth_run,$(RTL_LIST),ykp_top,syn/ykp_top.sdc,$(BUILD)/synth)
+
+clean:
+	rm -rf $(BUILD)
