@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""Transaction-level fixed-point model: python3 dv/model/ykp_model.py CASE.json LANEDIR [-o expected.txt]."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import ykp_common as common  # noqa: E402
+import ykp_fixed as fixed  # noqa: E402
+import ykp_records as records  # noqa: E402
+
+# time stamps, in antenna-0 input samples, of events before the lanes start
+BEFORE_STREAM = -(1 << 40)
+# order key for descriptor error records relative to occasion records at equal times
+ORDER_ERROR = 0
+ORDER_OCCASION = 1
+
+
+def capture_occasion(streams, cell, desc):
+    """Front end and forward FFT of every antenna and repetition: spectra, exponents, peaks."""
+    log2m = desc["fft_log2"]
+    reps = desc["repetitions"]
+    spectra = [[None] * common.NUM_ANTENNAS for _ in range(reps)]
+    exponents = [[0] * common.NUM_ANTENNAS for _ in range(reps)]
+    peaks = [[0] * common.NUM_ANTENNAS for _ in range(reps)]
+    for antenna in range(common.NUM_ANTENNAS):
+        start = common.capture_start(streams, cell, antenna, dict(desc, sample_offset=0, cp_length=0))
+        if start is None:
+            return None
+        real, imag, _, _ = streams[(cell, antenna)]
+        blocks = fixed.front_end_capture(real, imag, start, desc)
+        if blocks is None:
+            return None
+        for rep, (block_real, block_imag, peak) in enumerate(blocks):
+            s_re, s_im, exponent = fixed.fft_forward(block_real, block_imag, peak, log2m)
+            spectra[rep][antenna] = (s_re, s_im)
+            exponents[rep][antenna] = exponent
+            peaks[rep][antenna] = peak
+    return spectra, exponents, peaks
+
+
+def process_occasion(streams, cell, desc, regs, trace=None):
+    """Records of one captured occasion as (rec_type, payload words) in production order."""
+    captured = capture_occasion(streams, cell, desc)
+    if captured is None:
+        # the stream ended before the capture: closed at its deadline
+        return [records.summary(common.STATUS_INCOMPLETE, 0, 0, 0, 0)]
+    spectra, exponents, peaks = captured
+    nzc = 839 if desc["fft_log2"] == 10 else 139
+    roots = desc["roots"][:desc.get("root_count", len(desc["roots"]))]
+    out = []
+    detections = 0
+    largest_noise = 0
+    last_exponent = 0
+    for position, root in enumerate(roots):
+        root = root & 0x3FF
+        pdp, total, e_max = fixed.correlate_root(spectra, exponents, root, desc["fft_log2"])
+        noise, found = fixed.detect_root(pdp, total, e_max, position, nzc, desc["ncs"], regs)
+        if trace is not None:
+            trace.append({"root": root, "pdp": pdp, "total": total, "e_max": e_max, "noise": noise,
+                          "found": found, "exponents": exponents, "peaks": peaks})
+        for hit in found:
+            out.append(records.detection(hit["preamble"], position, root, hit["ta"], hit["peak"], e_max, noise))
+        detections += len(found)
+        largest_noise = max(largest_noise, noise)
+        last_exponent = e_max
+    out.append(records.summary(common.STATUS_OK, len(roots), detections, largest_noise, last_exponent))
+    return out
+
+
+def occasion_end_time(desc):
+    """Input-sample time at which the occasion's records appear, for ordering against error records.
+
+    The processing estimate is the first transform, every IFFT of the occasion and the detection of each
+    root, with the other cell idle."""
+    seq = common.SEQ[desc["ratio"]]
+    capture_end = desc["start_subframe"] * common.SUBFRAME_SAMPLES + desc["sample_offset"] + desc["cp_length"] + \
+        desc["repetitions"] * seq["n"]
+    roots = desc.get("root_count", len(desc["roots"]))
+    cycles = 5200 + roots * common.NUM_ANTENNAS * desc["repetitions"] * seq["m"] // 2 + 700 * roots
+    return capture_end + cycles * common.SAMPLE_RATE / 80e6
+
+
+def cell_records(case, cell, streams, trace=None):
+    """Records of one cell as (time, order, subframe, tag, rec_type, payload) before numbering."""
+    events = []
+    previous_start = None
+    armed_start_time = BEFORE_STREAM
+    fetch_time = BEFORE_STREAM
+    for index, desc in enumerate(cell["descriptors"]):
+        words = desc["raw_words"] if "raw_words" in desc else common.pack_descriptor(desc)
+        word0 = common.to_int(words[0])
+        word1 = common.to_int(words[1])
+        subframe = word0 & 0xFFFF
+        tag = (word1 >> 56) & 0xFF
+        if "raw_words" in desc or not common.descriptor_valid(desc):
+            events.append((fetch_time, ORDER_ERROR, index, subframe, tag, records.desc_error(1, index, word0, word1)))
+            continue
+        # assumption: a valid descriptor is taken for capture when the previous occasion starts its capture
+        taken_at = armed_start_time
+        count = 0xFFFF if previous_start is None else previous_start
+        lead = (subframe - count) & 0xFFFF
+        if lead == 0 or lead >= 0x8000:
+            events.append((taken_at, ORDER_ERROR, index, subframe, tag, records.desc_error(2, index, word0, word1)))
+            fetch_time = taken_at
+            continue
+        previous_start = subframe
+        armed_start_time = subframe * common.SUBFRAME_SAMPLES
+        fetch_time = taken_at
+        produced = process_occasion(streams, cell["cell"], desc, cell["regs"], trace)
+        end = occasion_end_time(desc)
+        for rec_type, payload in produced:
+            events.append((end, ORDER_OCCASION, index, subframe, tag, (rec_type, payload)))
+    events.sort(key=lambda event: (event[0], event[1], event[2]))
+    return events
+
+
+def run_case(case, streams, trace=None):
+    """Expected records of every cell, in the order each cell writes them."""
+    out = []
+    for cell in case["cells"]:
+        if not cell["enable"]:
+            continue
+        ring_size = 1 << min(cell["rring_log2"], 12)
+        sequence = 0
+        overflow = 0
+        kept = 0
+        for _, _, _, subframe, tag, (rec_type, payload) in cell_records(case, cell, streams, trace):
+            if kept >= ring_size:
+                # the ring is never read back during a test, so records past its size are dropped
+                overflow = 1
+                sequence += 1
+                continue
+            header = records.word0(rec_type, cell["cell"], sequence, subframe, tag, overflow)
+            words = [header] + list(payload)
+            out.append({"cell": cell["cell"], "words": words, "mask": records.mask_for(rec_type)})
+            sequence += 1
+            overflow = 0
+            kept += 1
+    return out
+
+
+def format_records(found):
+    return records.format_records(found)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Expected records of a test case from its lane files.")
+    parser.add_argument("case")
+    parser.add_argument("lanes", help="folder with laneL.hex")
+    parser.add_argument("-o", "--output", help="expected.txt to write (default: standard output)")
+    args = parser.parse_args(argv)
+    case = common.load_case(args.case)
+    streams = common.read_lanes(args.lanes)
+    lines = format_records(run_case(case, streams))
+    if args.output:
+        with open(args.output, "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+    else:
+        print("\n".join(lines))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
