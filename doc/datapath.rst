@@ -28,7 +28,7 @@ Sequence sizes
      - 4,096
      - 256
 
-After decimation one sample is 800 µs / M, that is 0.78125 µs for the long case and 3.125 µs for the short case. Delays, PDP indices and timing advances are counted in these samples.
+After decimation one sample is the sequence duration divided by M: 800 µs / 1,024 = 0.78125 µs for the long case and 133.3 µs / 256 = 0.5208 µs for the short case. Delays, PDP indices and timing advances are counted in these samples.
 
 Capture memory layout
 ---------------------

@@ -233,7 +233,7 @@ Each cell c has a register block at 0x100 (cell 0) and 0x200 (cell 1). Offsets b
      - ``THRESH_B``
      - RW
      - 0
-     - [31:0] absolute threshold
+     - [31:0] absolute threshold, compared with peak·2^e as the detector section of the datapath specification gives it
    * - 0x40
      - ``SIDELOBE``
      - RW
@@ -427,7 +427,7 @@ Detection record:
    * - 1
      - [47:32]
      - timing advance
-     - unsigned, 12 integer and 4 fraction bits, in IFFT samples (800 µs / M)
+     - unsigned, 12 integer and 4 fraction bits, in samples after decimation (0.78125 µs long, 0.5208 µs short)
    * - 2
      - [31:0]
      - peak power
@@ -435,7 +435,7 @@ Detection record:
    * - 2
      - [37:32]
      - exponent
-     - signed exponent of the PDP units of this occasion
+     - the occasion's block exponent e, signed; the correlation power is peak·2^(2e+E) with E as the datapath specification gives it
    * - 3
      - [31:0]
      - noise
@@ -470,7 +470,7 @@ Occasion summary record:
    * - 2
      - [37:32]
      - exponent
-     - exponent of the PDP units
+     - block exponent e of the occasion, as in the detection record
 
 Descriptor error record:
 
