@@ -1,0 +1,163 @@
+Scheduler and report writer
+===========================
+
+The scheduler (``ykp_sched``) turns captured occasions into work items for the shared correlator and decides which cell's item runs next. The report writer (``ykp_rpt``) takes the records of both cells, numbers them and writes them to the report rings over the AXI write channels. What is seen at the block's ports is specified in the interface specification. This document gives the behaviour inside those rules that verification depends on.
+
+Scheduler
+---------
+
+The scheduler is built from an occasion table (``ykp_sched_occ``), one item generator per cell (``ykp_sched_gen``), the arbiter (``ykp_sched_arb``) and, in ``ykp_sched`` itself, the root list port, the end sequencer, the PDP buffer allocation and the output register that drives ``item``.
+
+Occasion tracking
+~~~~~~~~~~~~~~~~~
+
+The table has one record per cell and descriptor slot, eight in all, because a slot identifies its occasion from capture until the detector returns it. A record holds the state, the end status, the half and exponents of each repetition, the largest exponent, the budget counter and two flags per repetition for transforms still owed by the FFT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - state
+     - meaning
+   * - idle
+     - no occasion in the slot
+   * - open
+     - at least one repetition transformed, capture still running
+   * - wait
+     - ``CapDone`` received, budget running, a repetition still with the FFT
+   * - queued
+     - every repetition in CORRELATE, in the cell's processing queue
+   * - ending
+     - end decided, kill and ``ItemEnd`` token not yet sent
+   * - closed
+     - token sent, waiting for ``slot_free`` from the detector
+
+A capture event or transform result is taken one per cycle, with ``fft_done`` ahead of ``cap_evt`` when both are offered, and updates the record one cycle later. The first ``fft_done`` for an idle slot opens it. ``CapDone`` moves an idle or open record to wait and loads the budget counter from the slot's ``budget``. A record in wait whose repetitions are all transformed (one, or two when ``two_reps`` is set) is queued in the next cycle.
+
+Processing queue
+~~~~~~~~~~~~~~~~
+
+Each cell keeps a queue of two occasions in the order in which they became ready. Within a cell the FFT serves halves in order of arrival, so this is also capture order. Only the head generates items. An occasion leaves the queue when its last item is granted or when it ends early. When an occasion becomes ready while two are queued, the head expires in the same cycle and the new occasion joins at the tail. ``fft_done.corr_busy[c]`` is high while cell c has a queued occasion.
+
+Item order
+~~~~~~~~~~
+
+A generator enumerates the head occasion root by root in root-list order. Within a root it runs antenna 0 to 3 and, for each antenna, repetition 0 then 1. The first item of a root has ``first`` set and the last has ``last`` set. Every item carries ``root_exp`` equal to the largest exponent e_max over the occasion's antennas and repetitions and ``align_shift`` = e_max minus the exponent of its own antenna and repetition, so ``align_shift`` lies in 0 to 63. The physical root is read from the slot's root list through ``slot.root_*`` once per root. A generator holds one candidate item, and the output register holds the next item for the correlator, so one item is always offered ahead of the one being transformed.
+
+Arbitration
+~~~~~~~~~~~
+
+The arbiter is an interleaved deficit-weighted round robin. Credit is counted in quarter quanta. A 1,024-point item costs 4 (``CostLong``) and a 256-point item costs 1 (``CostShort``). A cell's quantum is 4 times its ``WEIGHT`` (a weight of 0 counts as 1).
+
+A cell is eligible when its generator holds a candidate and, for the first item of a root, one of the cell's two PDP buffers is free. A decision is taken in a cycle where the output register is empty or being emptied, no end token is being loaded and neither generator is still reading its root list. In a decision cycle:
+
+1. Every cell that is not eligible has its credit set to zero.
+2. A cell that is eligible but was not eligible in the previous decision cycle joins the round with its credit set to its quantum.
+3. If one or more eligible cells have credit of at least the cost of their candidate, one of them is granted and pays the cost. When both can pay, the cell not granted last wins.
+4. Otherwise every eligible cell adds its quantum and nothing is granted in that cycle.
+
+Credit therefore never falls below zero and never exceeds the quantum plus 3, at most 63. Rule 2 is what bounds the wait of a cell that becomes eligible. Without it the joining cell would have no credit while the other cell spends the rest of its round, up to 14 items at a weight of 15. With it, the joining cell waits at most for the item already in the output register and one item of the other cell. While both cells have credit they alternate item by item, and a cell left without credit waits only until the other cell's credit is spent, at most its quantum.
+
+PDP buffers
+~~~~~~~~~~~
+
+Each cell has two PDP buffers. The first item of a root takes the lower-numbered free buffer at its grant, and every item of the root carries that buffer in ``pdp_buf``. The buffer is returned by ``recycle.buf_free``. A root that was killed never reaches the detector, so when the detector returns a slot, any buffer of that cell still held by a root of that slot is returned as well. This relies on the detector returning a root's buffer before it returns the slot of the root's occasion.
+
+Budgets and expiry
+~~~~~~~~~~~~~~~~~~
+
+The budget counter of a record starts at ``budget`` in the cycle that follows the acceptance of ``CapDone`` and counts down once per cycle while the record is in wait or queued. When it reaches zero the occasion expires. An occasion also expires when ``CapReclaim`` names one of its halves, or when a third occasion of its cell becomes ready while it is the oldest queued. A reclaim that names a half of an occasion still in capture expires it when its ``CapDone`` arrives. The counter stops when the last item of the occasion is granted, so an occasion whose items were all issued always ends with status ok. Each expiry pulses ``ctl.expired`` for its cell once, in the cycle its token is loaded.
+
+Ending an occasion
+~~~~~~~~~~~~~~~~~~
+
+Every occasion ends exactly once, with the status below, and its end is then carried out by the end sequencer, one occasion at a time, alternating between the cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - cause
+     - status
+     - records in state
+   * - last item of the occasion granted
+     - ok
+     - queued
+   * - budget, reclaim or third ready occasion
+     - expired
+     - wait, queued
+   * - ``ctl.abort`` of the cell
+     - aborted
+     - wait, queued, or ending with status ok
+   * - ``CapAborted``
+     - aborted
+     - idle, open
+   * - ``CapIncomplete``
+     - incomplete
+     - idle, open
+   * - ``CapOverrun``
+     - overrun
+     - idle, open
+
+For status expired or aborted the sequencer first waits until the output register holds no item of the occasion, then pulses ``item.kill`` with the cell and slot, and loads the ``ItemEnd`` token into the output register no earlier than the next cycle. For the other statuses it loads the token once the occasion's last item has left the output register. The token carries the status, the occasion's ``short_seq`` and e_max in ``root_exp`` (zero when no transform of the occasion was reported). An end token takes the output register ahead of a granted item.
+
+Abort
+~~~~~
+
+While ``ctl.abort[c]`` is high, every record of cell c in wait or queued ends as aborted, and so does an ok end whose token has not yet been sent. Occasions still in capture end when the front end's ``CapAborted`` arrives. A ``CapDone`` that arrives during the abort ends its occasion at once. The other cell's items keep flowing. An occasion whose ok token was already sent before the abort completes with its normal summary.
+
+Half release
+~~~~~~~~~~~~
+
+The correlator may still read a half while the killed or last item of its occasion is in the IFFT, so halves are freed when the detector returns the slot (``recycle.slot_free``), after the occasion's token has passed the correlator. A transform that an ended occasion still has with the FFT is recorded as owed, and its half is freed when its ``fft_done`` arrives, whether or not the slot has been returned in the meantime. For an occasion that ends after ``CapDone``, every repetition not yet reported is owed. For a two-repetition capture that ends with ``CapIncomplete`` or ``CapAborted`` before its first transform was reported, the first repetition is owed, because the event does not say whether that repetition reached the FFT. Owed transforms that never arrive are forgotten between 32,768 and 49,152 cycles after the occasion ended. A new occasion in the same slot cannot deliver a transform that soon, since its capture alone takes about 64,000 cycles.
+
+A pending free is issued on ``half.sched_free`` when the half is in CORRELATE, one per cycle, and is dropped if the half is found FREE or in CAPTURE. A reclaimed half is removed from its record, so it is never freed by the scheduler.
+
+Report writer
+-------------
+
+Intake and sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Records from the detector and the host are registered and reach the cell's intake one cycle later. A cell takes up to two records per cycle. When the detector and the host deliver records for one cell in the same cycle, the detector's record takes the lower sequence number. Every record that reaches the intake takes the cell's next 16-bit sequence number, whether it is kept or dropped.
+
+``rec.host_ready`` is high out of reset when the host register is empty and no drop pulse is owed. It is therefore low for at least the cycle after each accepted host record.
+
+Report queues and the ring full test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each cell has a queue of eight records. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet answered by a write response. With ``used`` = (records kept since reset) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and sets the overflow flag of the cell's next kept record.
+
+Word 0 of a record is built at the intake: type in [7:0], overflow in [8], cell in [9], sequence in [31:16], subframe in [47:32] and tag in [55:48]. Words 1 to 3 are ``payload[0]`` to ``payload[2]`` of the record.
+
+AXI writes
+~~~~~~~~~~
+
+One burst is in progress at a time. A burst starts when both the AW and the W channel are idle and a cell has a record whose queue head may be written. When both cells have one, the cell not written last is taken. ``awvalid`` and the first ``wvalid`` rise in the same cycle, and the four beats follow as ``wready`` allows. A record is written at ``RRING_BASE`` + 32 × (index mod 2^L), where the index counts the cell's bursts since reset. A cell may have four writes waiting for their response.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+Responses of a cell arrive in order (the AXI ID is the cell). Each response advances ``RRING_WR`` of its cell by one. An OKAY response pulses ``ctl.written`` and any other response pulses ``ctl.axi_error``, one cycle after the response. ``ctl.wr_pending[c]`` is high while cell c has a record in its intake register or queue, a write without its response, or an owed drop pulse, so the host sees a record as pending from the cycle after the detector pushes it.
+
+Checkers and proofs
+-------------------
+
+``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, the deficit bound, the report queue bound, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - proof
+     - kind
+     - property
+   * - ``ykp_sched_deficit.sby``
+     - unbounded (PDR)
+     - for any eligibility, item size and weight sequence, each cell's credit stays between 0 and the quantum it last received plus 3, never above 63, a cell that is not eligible in a decision cycle holds no credit afterwards, only an eligible cell is granted, and an eligible cell waits at most 65 decision cycles
+   * - ``ykp_rpt_seq.sby``, task ``bmc``
+     - bounded, 20 cycles from reset
+     - with a queue of two records and two outstanding writes per cell, a ring of four records and any AXI timing, every record written carries the sequence number of its production order, records of a cell are written in production order without repetition, the overflow flag is set exactly when records are missing before the written one, every record produced is answered or dropped once the cell is idle, and ``RRING_WR`` counts the responses
+   * - ``ykp_rpt_seq.sby``, task ``cover``
+     - reachability, 24 cycles
+     - a written record with the overflow flag, a record refused by the ring full test, an error response, and detector and host records for one cell in one cycle are reachable

@@ -1,0 +1,241 @@
+module ykp_rpt_chk
+  import ykp_pkg::*;
+#(
+    parameter int unsigned QueueDepth = 8,
+    parameter int unsigned MaxOutstanding = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic det_valid,
+    input cell_t det_cell,
+    input logic host_valid,
+    input logic host_ready,
+    input cell_t host_cell,
+    input record_t host_rec,
+
+    input logic [NumCells-1:0][RingIdxW-1:0] wr_index,
+    input logic [NumCells-1:0] written,
+    input logic [NumCells-1:0] dropped,
+    input logic [NumCells-1:0] axi_error,
+    input logic [NumCells-1:0] wr_pending,
+
+    input logic [0:0] axi_awid,
+    input logic [39:0] axi_awaddr,
+    input logic [7:0] axi_awlen,
+    input logic axi_awvalid,
+    input logic axi_awready,
+    input logic [63:0] axi_wdata,
+    input logic axi_wlast,
+    input logic axi_wvalid,
+    input logic axi_wready,
+    input logic [0:0] axi_bid,
+    input logic axi_bvalid,
+    input logic axi_bready,
+
+    input logic [NumCells-1:0][$clog2(QueueDepth):0] queue_count,
+    input logic [NumCells-1:0][1:0] drop_total,
+    input logic [NumCells-1:0][1:0] intake_valid,
+    input logic [NumCells-1:0][SeqW-1:0] intake_seq
+);
+
+  localparam int unsigned BeatW = $clog2(RecordBeats);
+  localparam int unsigned OutW = 8;
+
+  logic aw_accept;
+  logic w_accept;
+  logic b_accept;
+  assign aw_accept = axi_awvalid && axi_awready;
+  assign w_accept  = axi_wvalid && axi_wready;
+  assign b_accept  = axi_bvalid && axi_bready;
+
+  // reset
+  ap_reset_outputs :
+  assert property (@(posedge clk)
+      !rst_n |-> !axi_awvalid && !axi_wvalid && !axi_bready && !host_ready);
+
+  // host handshake
+  ap_host_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_valid && !host_ready |=> host_valid && $stable(
+      host_cell
+  ) && $stable(
+      host_rec
+  ));
+
+  // aw and w channels
+  ap_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      axi_awaddr
+  ) && $stable(
+      axi_awid
+  ) && $stable(
+      axi_awlen
+  ));
+
+  ap_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      axi_wdata
+  ) && $stable(
+      axi_wlast
+  ));
+
+  ap_aw_len :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |-> axi_awlen == 8'd3);
+
+  ap_aw_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |-> axi_awaddr[4:0] == '0);
+
+  // bursts: address first, four beats, last on the fourth
+  logic [BeatW-1:0] beat_q;
+  logic aw_ahead_q;
+  cell_t aw_cell_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+      aw_ahead_q <= 1'b0;
+      aw_cell_q <= '0;
+    end else begin
+      if (w_accept) beat_q <= beat_q + BeatW'(1);
+      if (aw_accept) aw_cell_q <= axi_awid;
+      if (aw_accept && !(w_accept && axi_wlast)) aw_ahead_q <= 1'b1;
+      else if (w_accept && axi_wlast && !aw_accept) aw_ahead_q <= 1'b0;
+    end
+  end
+
+  ap_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_wvalid |-> axi_wlast == (beat_q == BeatW'(RecordBeats - 1)));
+
+  ap_aw_not_after_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_wvalid && beat_q == '0 |-> axi_awvalid || aw_ahead_q);
+
+  ap_w_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_accept && beat_q == '0 |-> axi_wdata[9] == (axi_awvalid ? axi_awid : aw_cell_q));
+
+  // responses only for writes issued
+  logic [NumCells-1:0][OutW-1:0] outstanding_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding_q <= '0;
+    else begin
+      for (int c = 0; c < NumCells; c++) begin
+        outstanding_q[c] <= outstanding_q[c] + OutW'(aw_accept && axi_awid == cell_t'(c))
+            - OutW'(b_accept && axi_bid == cell_t'(c));
+      end
+    end
+  end
+
+  ap_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_accept |-> outstanding_q[axi_bid] != '0);
+
+  // records: sequence, overflow flag and accounting per cell
+  logic [NumCells-1:0][SeqW-1:0] produced_q;
+  logic [NumCells-1:0][SeqW-1:0] answered_q;
+  logic [NumCells-1:0][SeqW-1:0] drops_q;
+  logic [NumCells-1:0][SeqW-1:0] last_seq_q;
+  cell_t w_cell;
+  logic [SeqW-1:0] w_seq;
+
+  assign w_cell = axi_wdata[9];
+  assign w_seq  = axi_wdata[31:16];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      produced_q <= '0;
+      answered_q <= '0;
+      drops_q <= '0;
+      last_seq_q <= '1;
+    end else begin
+      for (int c = 0; c < NumCells; c++) begin
+        produced_q[c] <= produced_q[c] + SeqW'(det_valid && det_cell == cell_t'(c))
+            + SeqW'(host_valid && host_ready && host_cell == cell_t'(c));
+        answered_q[c] <= answered_q[c] + SeqW'(b_accept && axi_bid == cell_t'(c));
+        drops_q[c] <= drops_q[c] + SeqW'(dropped[c]);
+      end
+      if (w_accept && beat_q == '0) last_seq_q[w_cell] <= w_seq;
+    end
+  end
+
+  ap_seq_increasing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_accept && beat_q == '0 |-> w_seq - last_seq_q[w_cell] != '0
+      && w_seq - last_seq_q[w_cell] < SeqW'(1 << (SeqW - 1)));
+
+  ap_overflow_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_accept && beat_q == '0 |-> axi_wdata[8] == (w_seq != last_seq_q[w_cell] + SeqW'(1)));
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_cell
+    // sequence numbers follow the order in which records reach the cell
+    logic [SeqW-1:0] intake_count_q;
+    always_ff @(posedge clk) begin
+      if (!rst_n) intake_count_q <= '0;
+      else intake_count_q <= intake_count_q + SeqW'(intake_valid[c][0]) + SeqW'(intake_valid[c][1]);
+    end
+
+    ap_seq_order :
+    assert property (@(posedge clk) disable iff (!rst_n) intake_seq[c] == intake_count_q);
+
+    ap_nothing_lost :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !wr_pending[c] |-> produced_q[c] == answered_q[c] + drops_q[c] + SeqW'(dropped[c]));
+
+    ap_wr_index :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_index[c] == answered_q[c]);
+
+    ap_response_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) !(written[c] && axi_error[c]));
+
+    ap_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count[c] <= ($clog2(
+        QueueDepth
+    ) + 1)'(QueueDepth));
+
+    ap_drop_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) drop_total[c] <= 2'd2);
+
+    ap_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding_q[c] <= OutW'(MaxOutstanding));
+  end
+
+endmodule
+
+bind ykp_rpt ykp_rpt_chk #(
+    .QueueDepth    (QueueDepth),
+    .MaxOutstanding(MaxOutstanding)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .det_valid   (rec.det_valid),
+    .det_cell    (rec.det_cell),
+    .host_valid  (rec.host_valid),
+    .host_ready  (rec.host_ready),
+    .host_cell   (rec.host_cell),
+    .host_rec    (rec.host_rec),
+    .wr_index    (ctl.wr_index),
+    .written     (ctl.written),
+    .dropped     (ctl.dropped),
+    .axi_error   (ctl.axi_error),
+    .wr_pending  (ctl.wr_pending),
+    .axi_awid    (axi_awid),
+    .axi_awaddr  (axi_awaddr),
+    .axi_awlen   (axi_awlen),
+    .axi_awvalid (axi_awvalid),
+    .axi_awready (axi_awready),
+    .axi_wdata   (axi_wdata),
+    .axi_wlast   (axi_wlast),
+    .axi_wvalid  (axi_wvalid),
+    .axi_wready  (axi_wready),
+    .axi_bid     (axi_bid),
+    .axi_bvalid  (axi_bvalid),
+    .axi_bready  (axi_bready),
+    .queue_count ({g_cell[1].u_cell.count_q, g_cell[0].u_cell.count_q}),
+    .drop_total  ({g_cell[1].u_cell.drop_total, g_cell[0].u_cell.drop_total}),
+    .intake_valid({g_cell[1].in_valid, g_cell[0].in_valid}),
+    .intake_seq  ({g_cell[1].u_cell.seq_q, g_cell[0].u_cell.seq_q})
+);

@@ -1,0 +1,233 @@
+module ykp_sched_chk
+  import ykp_pkg::*;
+#(
+    localparam int unsigned NumOcc  = NumCells * NumSlots,
+    localparam int unsigned CreditW = 7
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic cap_valid,
+    input logic cap_ready,
+    input cap_evt_t cap_evt,
+    input logic fft_valid,
+    input logic fft_ready,
+    input fft_done_t fft_done,
+
+    input logic  item_valid,
+    input logic  item_ready,
+    input item_t item,
+    input logic  kill,
+    input cell_t kill_cell,
+    input slot_t kill_slot,
+
+    input logic  buf_free,
+    input cell_t buf_cell,
+    input logic  buf_index,
+    input logic  slot_free,
+    input cell_t slot_cell,
+    input slot_t slot_index,
+
+    input half_state_e [NumCells-1:0][NumHalves-1:0] half_state,
+    input logic sched_free,
+    input cell_t sched_free_cell,
+    input half_t sched_free_half,
+
+    input logic [NumCells-1:0] expired,
+
+    input logic decide,
+    input logic [NumCells-1:0] eligible,
+    input logic [NumCells-1:0][CreditW-1:0] credit,
+    input logic [NumCells-1:0][WeightW-1:0] weight,
+    input logic [NumCells-1:0] member,
+    input logic replenish,
+    input logic [NumCells-1:0][NumPdpBufs-1:0] buf_busy,
+    input logic [NumCells-1:0] gen_grant,
+    input logic [NumCells-1:0] gen_first,
+    input logic [NumCells-1:0] buf_pick,
+    input logic [NumCells-1:0][1:0] queue_valid,
+    input slot_t [NumCells-1:0][1:0] queue_slot,
+    input logic ev_fft,
+    input logic [NumOcc-1:0][2:0] occ_state,
+    input logic [NumOcc-1:0][1:0] occ_stale,
+    input logic [CellW+SlotW-1:0] ev_fft_index,
+    input logic ev_fft_rep
+);
+
+  localparam logic [2:0] StateQueued = 3'd3;
+  localparam int unsigned CreditMax = 15 * CostLong + CostLong - 1;
+
+  logic item_accept;
+  logic [CellW+SlotW-1:0] item_index;
+  assign item_accept = item_valid && item_ready;
+  assign item_index  = {item.cell_id, item.slot};
+
+  // input handshakes
+  ap_cap_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_valid && !cap_ready |=> cap_valid && $stable(
+      cap_evt
+  ));
+
+  ap_fft_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_valid && !fft_ready |=> fft_valid && $stable(
+      fft_done
+  ));
+
+  ap_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !cap_ready && !fft_ready);
+
+  // item handshake
+  ap_item_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_valid && !item_ready |=> item_valid && $stable(
+      item
+  ));
+
+  ap_item_reset :
+  assert property (@(posedge clk) !rst_n |-> !item_valid);
+
+  ap_kill_reset :
+  assert property (@(posedge clk) !rst_n |=> !kill);
+
+  // kill never overtakes an item of its own occasion
+  ap_kill_after_items :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill |-> !(item_valid && item.kind == ItemIfft && item_index == {kill_cell, kill_slot}));
+
+  // one end token per occasion, and no item after it or after a kill
+  logic [NumOcc-1:0] token_seen_q;
+  logic [NumOcc-1:0] killed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_seen_q <= '0;
+      killed_q <= '0;
+    end else begin
+      if (item_accept && item.kind == ItemEnd) token_seen_q[item_index] <= 1'b1;
+      if (kill) killed_q[{kill_cell, kill_slot}] <= 1'b1;
+      if (slot_free) begin
+        token_seen_q[{slot_cell, slot_index}] <= 1'b0;
+        killed_q[{slot_cell, slot_index}] <= 1'b0;
+      end
+    end
+  end
+
+  ap_one_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_accept && item.kind == ItemEnd |-> !token_seen_q[item_index]);
+
+  ap_no_item_after_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_accept && item.kind == ItemIfft |-> !token_seen_q[item_index] && !killed_q[item_index]);
+
+  ap_slot_free_after_token :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free |-> token_seen_q[{
+    slot_cell, slot_index
+  }]);
+
+  ap_expired_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expired != '0 |-> item_valid && item.kind == ItemEnd && item.status == StatusExpired);
+
+  // items
+  ap_item_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_valid && item.kind == ItemIfft |-> !(item.short_seq && item.rep));
+
+  // half release
+  ap_free_correlate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_free |-> half_state[sched_free_cell][sched_free_half] == HalfCorrelate);
+
+  // deficit bound: the quantum last added plus less than one item
+  for (genvar c = 0; c < NumCells; c++) begin : g_credit
+    logic [CreditW-1:0] quantum;
+    logic [CreditW-1:0] last_quantum_q;
+    logic [WeightW-1:0] weight_used;
+    assign weight_used = (weight[c] == '0) ? WeightW'(1) : weight[c];
+    assign quantum = CreditW'(weight_used) * CreditW'(CostLong);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) last_quantum_q <= '0;
+      else if (decide && eligible[c] && (!member[c] || replenish)) last_quantum_q <= quantum;
+    end
+
+    ap_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) credit[c] <= CreditW'(CreditMax));
+
+    ap_credit_quantum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit[c] <= last_quantum_q + CreditW'(CostLong - 1));
+
+    ap_credit_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        decide && !eligible[c] |=> credit[c] == '0);
+
+    ap_grant_pays :
+    assert property (@(posedge clk) disable iff (!rst_n) gen_grant[c] |-> eligible[c] && decide);
+
+    ap_buffer_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gen_grant[c] && gen_first[c] |-> !buf_busy[c][buf_pick[c]]);
+
+    ap_queue_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_valid[c][1] |-> queue_valid[c][0] && queue_slot[c][0] != queue_slot[c][1]);
+  end
+
+  // environment: buffers and transforms come back once
+  ap_buf_free_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_free |-> buf_busy[buf_cell][buf_index]);
+
+  ap_fft_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_fft |-> occ_state[ev_fft_index] != StateQueued || occ_stale[ev_fft_index][ev_fft_rep]);
+
+endmodule
+
+bind ykp_sched ykp_sched_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cap_valid      (cap_evt.valid),
+    .cap_ready      (cap_evt.ready),
+    .cap_evt        (cap_evt.evt),
+    .fft_valid      (fft_done.valid),
+    .fft_ready      (fft_done.ready),
+    .fft_done       (fft_done.done),
+    .item_valid     (item.valid),
+    .item_ready     (item.ready),
+    .item           (item.item),
+    .kill           (item.kill),
+    .kill_cell      (item.kill_cell),
+    .kill_slot      (item.kill_slot),
+    .buf_free       (recycle.buf_free),
+    .buf_cell       (recycle.buf_cell),
+    .buf_index      (recycle.buf_index),
+    .slot_free      (recycle.slot_free),
+    .slot_cell      (recycle.slot_cell),
+    .slot_index     (recycle.slot_index),
+    .half_state     (half.state),
+    .sched_free     (half.sched_free),
+    .sched_free_cell(half.sched_free_cell),
+    .sched_free_half(half.sched_free_half),
+    .expired        (ctl.expired),
+    .decide         (decide),
+    .eligible       (eligible),
+    .credit         (credit),
+    .weight         (ctl.weight),
+    .member         (u_arb.member_q),
+    .replenish      (replenish),
+    .buf_busy       (buf_busy_q),
+    .gen_grant      (gen_grant),
+    .gen_first      ({cand_item[1].first, cand_item[0].first}),
+    .buf_pick       (buf_pick),
+    .queue_valid    (u_occ.q_valid_q),
+    .queue_slot     (u_occ.q_slot_q),
+    .ev_fft         (u_occ.ev_fft_q),
+    .occ_state      (u_occ.st_q),
+    .occ_stale      (u_occ.stale_q),
+    .ev_fft_index   (u_occ.ev_fft_index),
+    .ev_fft_rep     (u_occ.ev_fft_done_q.rep)
+);

@@ -1,0 +1,450 @@
+module ykp_sched_occ
+  import ykp_pkg::*;
+#(
+    localparam int unsigned NumOcc = NumCells * NumSlots,
+    localparam int unsigned OccW   = CellW + SlotW
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // capture events and transforms
+    input logic cap_valid,
+    input cap_evt_t cap_evt,
+    output logic cap_ready,
+    input logic fft_valid,
+    input fft_done_t fft_done,
+    output logic fft_ready,
+
+    // per-slot configuration
+    input logic [NumOcc-1:0] cfg_two_reps,
+    input logic [NumOcc-1:0][BudgetW-1:0] cfg_budget,
+
+    input logic [NumCells-1:0] abort,
+
+    // item generators
+    output logic [NumCells-1:0] head_valid,
+    output slot_t [NumCells-1:0] head_slot,
+    output exp_t [NumCells-1:0] head_emax,
+    output logic [NumCells-1:0][1:0][NumAntennas-1:0][ExpW-1:0] head_exponent,
+    output half_t [NumCells-1:0][1:0] head_half,
+    input logic [NumCells-1:0] gen_done,
+    input slot_t [NumCells-1:0] gen_done_slot,
+
+    // end tokens
+    output logic [NumOcc-1:0] ending,
+    output occ_status_e [NumOcc-1:0] end_status,
+    output exp_t [NumOcc-1:0] occ_emax,
+    input logic token_sent,
+    input logic [OccW-1:0] token_index,
+
+    // slot returned by the detector
+    input logic  slot_free,
+    input cell_t slot_free_cell,
+    input slot_t slot_free_index,
+
+    // half release
+    input half_state_e [NumCells-1:0][NumHalves-1:0] half_state,
+    output logic sched_free,
+    output cell_t sched_free_cell,
+    output half_t sched_free_half,
+
+    output logic [NumCells-1:0] corr_busy
+);
+
+  typedef enum logic [2:0] {
+    OccIdle   = 3'd0,
+    OccOpen   = 3'd1,
+    OccWait   = 3'd2,
+    OccQueued = 3'd3,
+    OccEnding = 3'd4,
+    OccClosed = 3'd5
+  } occ_state_e;
+
+  localparam int unsigned QueueDepth = 2;
+
+  // event intake, one event per cycle
+  logic intake_en_q;
+  logic ev_fft_q;
+  logic ev_cap_q;
+  cap_evt_t ev_cap_evt_q;
+  fft_done_t ev_fft_done_q;
+
+  // reset gates the readies so that nothing is taken while the flops are still unknown
+  assign fft_ready = intake_en_q && rst_n;
+  assign cap_ready = fft_ready && !fft_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      intake_en_q <= 1'b0;
+      ev_fft_q <= 1'b0;
+      ev_cap_q <= 1'b0;
+    end else begin
+      intake_en_q <= 1'b1;
+      ev_fft_q <= fft_valid && fft_ready;
+      ev_cap_q <= cap_valid && cap_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev_cap_evt_q  <= cap_evt;
+    ev_fft_done_q <= fft_done;
+  end
+
+  // the repetition of a capture event is not needed here
+  logic unused_rep;
+  assign unused_rep = ev_cap_evt_q.rep;
+
+  // records
+  occ_state_e [NumOcc-1:0] st_q;
+  occ_status_e [NumOcc-1:0] status_q;
+  logic [NumOcc-1:0][1:0] got_q;
+  logic [NumOcc-1:0][1:0] own_q;
+  half_t [NumOcc-1:0][1:0] half_q;
+  logic [NumOcc-1:0][1:0][NumAntennas-1:0][ExpW-1:0] exponent_q;
+  exp_t [NumOcc-1:0] emax_q;
+  logic [NumOcc-1:0] doom_q;
+  logic [NumOcc-1:0][1:0] stale_q;
+  logic [NumOcc-1:0][BudgetW-1:0] budget_q;
+
+  // queue of ready occasions per cell
+  logic [NumCells-1:0][QueueDepth-1:0] q_valid_q;
+  slot_t [NumCells-1:0][QueueDepth-1:0] q_slot_q;
+
+  // largest exponent of the event
+  exp_t ev_max;
+  always_comb begin
+    ev_max = exp_t'(ev_fft_done_q.exponent[0]);
+    for (int a = 1; a < NumAntennas; a++) begin
+      if (exp_t'(ev_fft_done_q.exponent[a]) > ev_max) ev_max = exp_t'(ev_fft_done_q.exponent[a]);
+    end
+  end
+
+  logic [OccW-1:0] ev_fft_index;
+  logic [OccW-1:0] ev_cap_index;
+  assign ev_fft_index = {ev_fft_done_q.cell_id, ev_fft_done_q.slot};
+  assign ev_cap_index = {ev_cap_evt_q.cell_id, ev_cap_evt_q.slot};
+
+  // owner of a reclaimed half
+  logic [NumOcc-1:0][1:0] reclaim_hit;
+  always_comb begin
+    reclaim_hit = '0;
+    for (int i = 0; i < NumOcc; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        reclaim_hit[i][p] = ev_cap_q && ev_cap_evt_q.kind == CapReclaim
+            && ev_cap_evt_q.cell_id == cell_t'(i / NumSlots)
+            && own_q[i][p] && half_q[i][p] == ev_cap_evt_q.half;
+      end
+    end
+  end
+
+  // slot returned by the detector
+  logic [NumOcc-1:0] slot_release;
+  for (genvar i = 0; i < NumOcc; i++) begin : g_release
+    assign slot_release[i] = slot_free && {slot_free_cell, slot_free_index} == OccW'(i)
+        && st_q[i] == OccClosed;
+  end
+
+  // occasions ready for the queue
+  logic [NumOcc-1:0] ready;
+  logic [NumOcc-1:0][1:0] need;
+  for (genvar i = 0; i < NumOcc; i++) begin : g_ready
+    assign need[i]  = cfg_two_reps[i] ? 2'b11 : 2'b01;
+    assign ready[i] = st_q[i] == OccWait && (got_q[i] & need[i]) == need[i];
+  end
+
+  // ends decided this cycle
+  logic [NumOcc-1:0] end_now;
+  occ_status_e [NumOcc-1:0] end_now_status;
+  logic [NumOcc-1:0] push_now;
+  logic [NumCells-1:0][QueueDepth-1:0] q_valid_d;
+  slot_t [NumCells-1:0][QueueDepth-1:0] q_slot_d;
+
+  always_comb begin
+    end_now = '0;
+    end_now_status = '{default: StatusOk};
+    push_now = '0;
+
+    for (int i = 0; i < NumOcc; i++) begin
+      // capture outcomes from the front end
+      if (ev_cap_q && ev_cap_index == OccW'(i) && (st_q[i] == OccIdle || st_q[i] == OccOpen)) begin
+        unique case (ev_cap_evt_q.kind)
+          CapIncomplete: begin
+            end_now[i] = 1'b1;
+            end_now_status[i] = StatusIncomplete;
+          end
+          CapOverrun: begin
+            end_now[i] = 1'b1;
+            end_now_status[i] = StatusOverrun;
+          end
+          CapAborted: begin
+            end_now[i] = 1'b1;
+            end_now_status[i] = StatusAborted;
+          end
+          CapDone: begin
+            if (doom_q[i]) begin
+              end_now[i] = 1'b1;
+              end_now_status[i] = StatusExpired;
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      if (st_q[i] == OccWait || st_q[i] == OccQueued) begin
+        if (abort[i/NumSlots]) begin
+          end_now[i] = 1'b1;
+          end_now_status[i] = StatusAborted;
+        end else if (budget_q[i] == '0 || reclaim_hit[i] != '0) begin
+          end_now[i] = 1'b1;
+          end_now_status[i] = StatusExpired;
+        end else if (st_q[i] == OccQueued && gen_done[i/NumSlots]
+                     && gen_done_slot[i/NumSlots] == slot_t'(i % NumSlots)) begin
+          end_now[i] = 1'b1;
+          end_now_status[i] = StatusOk;
+        end
+      end
+    end
+
+    // queue upkeep: drop ended entries, append a ready one, and expire the oldest past two
+    q_valid_d = q_valid_q;
+    q_slot_d  = q_slot_q;
+    for (int c = 0; c < NumCells; c++) begin
+      logic [QueueDepth-1:0] keep;
+      logic [OccW-1:0] ready_index;
+      logic ready_any;
+      for (int k = 0; k < QueueDepth; k++) begin
+        keep[k] = q_valid_q[c][k] && !end_now[c*NumSlots+int'(q_slot_q[c][k])];
+      end
+      if (!keep[0] && keep[1]) begin
+        q_valid_d[c][0] = 1'b1;
+        q_slot_d[c][0]  = q_slot_q[c][1];
+        q_valid_d[c][1] = 1'b0;
+      end else begin
+        q_valid_d[c] = keep;
+      end
+
+      ready_any   = 1'b0;
+      ready_index = '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (ready[c*NumSlots+s] && !end_now[c*NumSlots+s] && !ready_any) begin
+          ready_any   = 1'b1;
+          ready_index = OccW'(c * NumSlots + s);
+        end
+      end
+
+      if (ready_any) begin
+        push_now[ready_index] = 1'b1;
+        if (q_valid_d[c][1]) begin
+          end_now[c*NumSlots+int'(q_slot_d[c][0])] = 1'b1;
+          end_now_status[c*NumSlots+int'(q_slot_d[c][0])] = StatusExpired;
+          q_slot_d[c][0] = q_slot_d[c][1];
+          q_slot_d[c][1] = ready_index[SlotW-1:0];
+        end else if (q_valid_d[c][0]) begin
+          q_valid_d[c][1] = 1'b1;
+          q_slot_d[c][1]  = ready_index[SlotW-1:0];
+        end else begin
+          q_valid_d[c][0] = 1'b1;
+          q_slot_d[c][0]  = ready_index[SlotW-1:0];
+        end
+      end
+    end
+  end
+
+  // owed transforms are forgotten 2 to 3 age periods after the occasion ended, well before a new
+  // occasion in the same slot can have finished a capture
+  localparam int unsigned AgeW = 14;
+  localparam logic [1:0] AgeLimit = 2'd3;
+  logic [AgeW-1:0] age_timer_q;
+  logic age_tick;
+  logic [NumOcc-1:0][1:0] stale_age_q;
+  logic [NumOcc-1:0] stale_expire;
+
+  assign age_tick = age_timer_q == '1;
+  for (genvar i = 0; i < NumOcc; i++) begin : g_age
+    assign stale_expire[i] = age_tick && stale_age_q[i] == AgeLimit - 2'd1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_timer_q <= '0;
+      stale_age_q <= '0;
+    end else begin
+      age_timer_q <= age_timer_q + AgeW'(1);
+      for (int i = 0; i < NumOcc; i++) begin
+        if (end_now[i]) stale_age_q[i] <= '0;
+        else if (age_tick && stale_q[i] != '0) stale_age_q[i] <= stale_age_q[i] + 2'd1;
+      end
+    end
+  end
+
+  // record updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st_q <= '{default: OccIdle};
+      status_q <= '{default: StatusOk};
+      got_q <= '0;
+      own_q <= '0;
+      doom_q <= '0;
+      stale_q <= '0;
+      budget_q <= '0;
+      q_valid_q <= '0;
+      q_slot_q <= '0;
+    end else begin
+      q_valid_q <= q_valid_d;
+      q_slot_q  <= q_slot_d;
+
+      for (int i = 0; i < NumOcc; i++) begin
+        // budget runs from CapDone until the occasion ends
+        if ((st_q[i] == OccWait || st_q[i] == OccQueued) && budget_q[i] != '0) begin
+          budget_q[i] <= budget_q[i] - BudgetW'(1);
+        end
+
+        for (int p = 0; p < 2; p++) begin
+          if (reclaim_hit[i][p]) own_q[i][p] <= 1'b0;
+        end
+        if (reclaim_hit[i] != '0 && st_q[i] == OccOpen) doom_q[i] <= 1'b1;
+
+        if (stale_expire[i]) stale_q[i] <= '0;
+
+        // transform finished
+        if (ev_fft_q && ev_fft_index == OccW'(i)) begin
+          if (stale_q[i][ev_fft_done_q.rep]) begin
+            stale_q[i][ev_fft_done_q.rep] <= 1'b0;
+          end else if (st_q[i] == OccIdle || st_q[i] == OccOpen || st_q[i] == OccWait) begin
+            got_q[i][ev_fft_done_q.rep] <= 1'b1;
+            own_q[i][ev_fft_done_q.rep] <= 1'b1;
+            half_q[i][ev_fft_done_q.rep] <= ev_fft_done_q.half;
+            exponent_q[i][ev_fft_done_q.rep] <= ev_fft_done_q.exponent;
+            if (st_q[i] == OccIdle) begin
+              st_q[i] <= OccOpen;
+              got_q[i][!ev_fft_done_q.rep] <= 1'b0;
+              own_q[i][!ev_fft_done_q.rep] <= 1'b0;
+              doom_q[i] <= 1'b0;
+              emax_q[i] <= ev_max;
+            end else if (got_q[i] == '0 || ev_max > emax_q[i]) begin
+              emax_q[i] <= ev_max;
+            end
+          end
+        end
+
+        // capture complete: the budget starts
+        if (ev_cap_q && ev_cap_index == OccW'(i) && ev_cap_evt_q.kind == CapDone
+            && (st_q[i] == OccIdle || st_q[i] == OccOpen)) begin
+          st_q[i] <= OccWait;
+          budget_q[i] <= cfg_budget[i];
+          if (st_q[i] == OccIdle) begin
+            got_q[i]  <= '0;
+            own_q[i]  <= '0;
+            doom_q[i] <= 1'b0;
+          end
+        end
+
+        if (push_now[i]) st_q[i] <= OccQueued;
+
+        if (end_now[i]) begin
+          st_q[i] <= OccEnding;
+          status_q[i] <= end_now_status[i];
+          if (st_q[i] == OccWait) begin
+            stale_q[i] <= stale_q[i] | (need[i] & ~got_q[i]);
+          end else if (st_q[i] == OccOpen || st_q[i] == OccIdle) begin
+            // the front end does not say whether the first of two repetitions reached the FFT,
+            // so its transform is taken as owed until the owed flags age out
+            if (ev_cap_evt_q.kind == CapDone) begin
+              stale_q[i] <= stale_q[i] | (need[i] & ~got_q[i]);
+            end else if (ev_cap_evt_q.kind != CapOverrun && cfg_two_reps[i] && !got_q[i][0]) begin
+              stale_q[i][0] <= 1'b1;
+            end
+            if (st_q[i] == OccIdle) begin
+              got_q[i] <= '0;
+              own_q[i] <= '0;
+            end
+          end
+        end
+
+        // an abort also reaches an ok end whose token is still waiting
+        if (st_q[i] == OccEnding && status_q[i] == StatusOk && abort[i/NumSlots]) begin
+          status_q[i] <= StatusAborted;
+        end
+
+        if (token_sent && token_index == OccW'(i) && st_q[i] == OccEnding) st_q[i] <= OccClosed;
+
+        if (slot_release[i]) begin
+          st_q[i]   <= OccIdle;
+          got_q[i]  <= '0;
+          own_q[i]  <= '0;
+          doom_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // halves waiting to be freed
+  logic [NumCells-1:0][NumHalves-1:0] free_pend_q;
+  logic [NumCells-1:0][NumHalves-1:0] free_set;
+  logic [NumCells-1:0][NumHalves-1:0] free_drop;
+  logic [NumCells-1:0][NumHalves-1:0] free_pick;
+
+  always_comb begin
+    free_set = '0;
+    for (int i = 0; i < NumOcc; i++) begin
+      if (slot_release[i]) begin
+        for (int p = 0; p < 2; p++) begin
+          if (own_q[i][p]) free_set[i/NumSlots][half_q[i][p]] = 1'b1;
+        end
+      end
+    end
+    if (ev_fft_q) begin
+      if (stale_q[ev_fft_index][ev_fft_done_q.rep] || !(st_q[ev_fft_index] == OccIdle
+          || st_q[ev_fft_index] == OccOpen || st_q[ev_fft_index] == OccWait)) begin
+        free_set[ev_fft_done_q.cell_id][ev_fft_done_q.half] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    free_drop = '0;
+    free_pick = '0;
+    sched_free = 1'b0;
+    sched_free_cell = '0;
+    sched_free_half = '0;
+    for (int c = 0; c < NumCells; c++) begin
+      for (int h = 0; h < NumHalves; h++) begin
+        if (half_state[c][h] == HalfFree || half_state[c][h] == HalfCapture) free_drop[c][h] = 1'b1;
+        if (free_pend_q[c][h] && half_state[c][h] == HalfCorrelate && !sched_free) begin
+          sched_free = 1'b1;
+          sched_free_cell = cell_t'(c);
+          sched_free_half = half_t'(h);
+          free_pick[c][h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) free_pend_q <= '0;
+    else free_pend_q <= (free_pend_q & ~free_drop & ~free_pick) | free_set;
+  end
+
+  // outputs
+  for (genvar c = 0; c < NumCells; c++) begin : g_head
+    logic [OccW-1:0] index;
+    assign index = {cell_t'(c), q_slot_q[c][0]};
+    assign head_valid[c] = q_valid_q[c][0];
+    assign head_slot[c] = q_slot_q[c][0];
+    assign head_emax[c] = emax_q[index];
+    assign head_exponent[c] = exponent_q[index];
+    assign head_half[c] = half_q[index];
+  end
+
+  for (genvar i = 0; i < NumOcc; i++) begin : g_out
+    assign ending[i] = st_q[i] == OccEnding;
+    assign end_status[i] = status_q[i];
+    assign occ_emax[i] = (got_q[i] != '0) ? emax_q[i] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) corr_busy <= '0;
+    else for (int c = 0; c < NumCells; c++) corr_busy[c] <= |q_valid_d[c];
+  end
+
+endmodule
