@@ -24,11 +24,9 @@ sim_unit = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(
 # elab_check: file list, top; refuses latches, loops, undriven and multiply driven nets
 elab_check = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches -F $(1)
 
-# synth_run: file list, top, constraints, output folder
-synth_run = $(SYNTHESIS) --top $(2) --lib $(IHP_STD_SLOW) $(addprefix --lib ,$(IHP_SRAM_SLOW)) \
-	--lef $(IHP_TECH_LEF) --sdc $(3) --same-polarity --threads $$(nproc) \
-	-D YKP_SRAM_MACROS \
-	--stat $(4)/cells.txt -o $(4)/ykp_top.v -F $(1) 2>&1 | tee $(4)/synth.log
+# synth_run: file list, constraints, output folder; reports land in the output folder
+synth_run = IHP_TECH_LEF=$(IHP_TECH_LEF) SYNTH_THREADS=$$(nproc) $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) \
+	$(IHP_STD_SLOW) $(IHP_SRAM_SLOW) > $(3)/synth.log 2>&1
 
 # tool presence check, so a missing tool fails the target
 tools_check = command -v $(SIMULATOR) >/dev/null && command -v $(SYNTHESIS) >/dev/null
