@@ -69,7 +69,8 @@ $(RESULTS)/vl_%.run:
 # synth: full-size synthesis and timing estimate at the slow corner
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(call synth_run,$(RTL_LIST),ykp_top,syn/ykp_top.sdc,$(BUILD)/synth)
+	$(call synth_run,$(RTL_LIST),syn/ykp_top.sdc,$(BUILD)/synth)
+	@grep -h "FLOW-040" $(BUILD)/synth/synth.log
 
 clean:
 	rm -rf $(BUILD)
