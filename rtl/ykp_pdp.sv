@@ -1,0 +1,181 @@
+module ykp_pdp
+  import ykp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // point pairs n and n + M/2 from the IFFT
+    input logic pt_valid,
+    input logic pt_first,
+    input logic pt_last,
+    input logic pt_parity,
+    input logic [WordAddrW-1:0] pt_addr,
+    input pdp_t [1:0] pt_point,
+
+    // transform contexts, indexed by parity
+    input cell_t [1:0] ctx_cell,
+    input logic  [1:0] ctx_buf,
+    input logic  [1:0] ctx_write_only,
+    input logic  [1:0] ctx_sum,
+    input logic  [1:0] ctx_killed,
+
+    // combine finished
+    output logic cmp_valid,
+    output logic cmp_parity,
+    output logic [PdpSumW-1:0] cmp_total,
+
+    // detector reads
+    ykp_pdp_rd_if.pdp pdp_rd
+);
+
+  localparam int unsigned Buffers = NumCells * NumPdpBufs;
+  localparam int unsigned RamDepth = 512;
+  localparam int unsigned ReadLat = PdpRdLat;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic parity;
+    logic [WordAddrW-1:0] addr;
+  } tag_t;
+
+  // read the old points unless the item is the first of its root
+  tag_t in_tag;
+  logic cmb_read;
+  logic [1:0] cmb_target;
+
+  assign in_tag = '{
+          valid: pt_valid,
+          first: pt_first,
+          last: pt_last,
+          parity: pt_parity,
+          addr: pt_addr
+      };
+  assign cmb_read = pt_valid && !ctx_write_only[pt_parity] && !ctx_killed[pt_parity];
+  assign cmb_target = {ctx_cell[pt_parity], ctx_buf[pt_parity]};
+
+  // wait for the read data
+  tag_t [ReadLat-1:0] tag_q;
+  pdp_t [ReadLat-1:0][1:0] point_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tag_q <= '0;
+    else tag_q <= {tag_q[ReadLat-2:0], in_tag};
+  end
+
+  always_ff @(posedge clk) begin
+    point_q <= {point_q[ReadLat-2:0], pt_point};
+  end
+
+  // add with saturation
+  tag_t add_tag;
+  logic add_write_only;
+  logic [1:0] add_target;
+  pdp_t [1:0] old_point;
+  pdp_t [1:0] new_point;
+
+  assign add_tag = tag_q[ReadLat-1];
+  assign add_write_only = ctx_write_only[add_tag.parity];
+  assign add_target = {ctx_cell[add_tag.parity], ctx_buf[add_tag.parity]};
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      logic [PdpW:0] total;
+      total = {1'b0, point_q[ReadLat-1][h]} + {1'b0, old_point[h]};
+      if (add_write_only) new_point[h] = point_q[ReadLat-1][h];
+      else new_point[h] = total[PdpW] ? {PdpW{1'b1}} : total[PdpW-1:0];
+    end
+  end
+
+  tag_t wr_tag_q;
+  pdp_t [1:0] wr_point_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wr_tag_q <= '0;
+    else wr_tag_q <= add_tag;
+  end
+
+  always_ff @(posedge clk) begin
+    wr_point_q <= new_point;
+  end
+
+  // write, and sum the points of the root's last item over two stages
+  logic wr_en;
+  logic [1:0] wr_target;
+  tag_t pair_tag_q;
+  logic [PdpW:0] pair_q;
+  logic [PdpSumW-1:0] sum_q;
+
+  assign wr_en = wr_tag_q.valid && !ctx_killed[wr_tag_q.parity];
+  assign wr_target = {ctx_cell[wr_tag_q.parity], ctx_buf[wr_tag_q.parity]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pair_tag_q <= '0;
+    else pair_tag_q <= wr_tag_q;
+  end
+
+  always_ff @(posedge clk) begin
+    pair_q <= {1'b0, wr_point_q[0]} + {1'b0, wr_point_q[1]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_q <= '0;
+      cmp_valid <= 1'b0;
+      cmp_parity <= 1'b0;
+    end else begin
+      cmp_valid  <= pair_tag_q.valid && pair_tag_q.last;
+      cmp_parity <= pair_tag_q.parity;
+      if (pair_tag_q.valid && ctx_sum[pair_tag_q.parity]) begin
+        sum_q <= (pair_tag_q.first ? '0 : sum_q) + PdpSumW'(pair_q);
+      end
+    end
+  end
+
+  assign cmp_total = sum_q;
+
+  logic unused_pair_addr;
+  assign unused_pair_addr = ^pair_tag_q.addr;
+
+  // buffers: index {cell, buffer}, low points and high points
+  logic [1:0] det_target;
+  logic [ReadLat-1:0][1:0] det_target_q;
+  pdp_t [Buffers-1:0][1:0] ram_data;
+
+  assign det_target = {pdp_rd.cell_id, pdp_rd.buffer};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) det_target_q <= '0;
+    else det_target_q <= {det_target_q[ReadLat-2:0], det_target};
+  end
+
+  for (genvar b = 0; b < Buffers; b++) begin : g_buffer
+    logic cmb_hit;
+    logic det_hit;
+    logic wr_hit;
+
+    assign cmb_hit = cmb_read && cmb_target == 2'(b);
+    assign det_hit = pdp_rd.en && det_target == 2'(b);
+    assign wr_hit  = wr_en && wr_target == 2'(b);
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      ykp_ram_2p #(
+          .Depth(RamDepth),
+          .Width(PdpW)
+      ) u_ram (
+          .clk(clk),
+          .wr_en(wr_hit),
+          .wr_addr(wr_tag_q.addr),
+          .wr_data(wr_point_q[h]),
+          .rd_en(cmb_hit | det_hit),
+          .rd_addr(cmb_hit ? pt_addr : pdp_rd.addr),
+          .rd_data(ram_data[b][h])
+      );
+    end
+  end
+
+  assign old_point = ram_data[add_target];
+  assign pdp_rd.rdata = ram_data[det_target_q[ReadLat-1]];
+
+endmodule
