@@ -8,7 +8,7 @@ interface ykp_arm_if;
   occ_cfg_t [NumCells-1:0] arm_cfg;
 
   // cell abort, held high by the host until the cell has drained
-  logic [NumCells-1:0] abort;
+  logic [NumCells-1:0] cell_abort;
 
   // antenna-0 subframe markers and the per-cell count
   logic [NumCells-1:0] marker;
@@ -18,7 +18,7 @@ interface ykp_arm_if;
       output arm_valid,
       output arm_slot,
       output arm_cfg,
-      output abort,
+      output cell_abort,
       input arm_ready,
       input marker,
       input subframe
@@ -28,7 +28,7 @@ interface ykp_arm_if;
       input arm_valid,
       input arm_slot,
       input arm_cfg,
-      input abort,
+      input cell_abort,
       output arm_ready,
       output marker,
       output subframe
@@ -38,7 +38,7 @@ interface ykp_arm_if;
       input arm_valid,
       input arm_slot,
       input arm_cfg,
-      input abort,
+      input cell_abort,
       input arm_ready,
       input marker,
       input subframe

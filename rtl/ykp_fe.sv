@@ -97,7 +97,7 @@ module ykp_fe
         .arm_ready   (arm.arm_ready[c]),
         .arm_slot    (arm.arm_slot[c]),
         .arm_cfg     (arm.arm_cfg[c]),
-        .cell_abort  (arm.abort[c]),
+        .cell_abort  (arm.cell_abort[c]),
         .marker      (arm.marker[c]),
         .subframe    (arm.subframe[c]),
         .beat_valid  (beat_valid[2*c+:2]),

@@ -115,8 +115,8 @@ module ykp_host
   assign arm.arm_valid = arm_valid;
   assign arm.arm_slot = arm_slot;
   assign arm.arm_cfg = arm_cfg;
-  assign arm.abort = aborting;
-  assign sched.abort = aborting;
+  assign arm.cell_abort = aborting;
+  assign sched.cell_abort = aborting;
 
   for (genvar c = 0; c < NumCells; c++) begin : g_release
     assign slot_free[c] = slot_release.slot_free && slot_release.slot_cell == cell_t'(c);

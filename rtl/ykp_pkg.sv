@@ -46,7 +46,6 @@ package ykp_pkg;
   localparam int unsigned TuserW = 4;
 
   // descriptor and record layout
-  localparam int unsigned DescBytes = 256;
   localparam int unsigned DescBeats = 18;
   localparam int unsigned DescHeaderBeats = 2;
   localparam int unsigned RecordBytes = 32;

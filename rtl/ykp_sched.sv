@@ -60,7 +60,7 @@ module ykp_sched
       .fft_ready      (fft_done.ready),
       .cfg_two_reps   (cfg_two_reps),
       .cfg_budget     (cfg_budget),
-      .abort          (ctl.abort),
+      .abort          (ctl.cell_abort),
       .head_valid     (head_valid),
       .head_slot      (head_slot),
       .head_emax      (head_emax),

@@ -87,7 +87,7 @@ bind ykp_fe ykp_fe_chk u_chk (
     .lane_tready(lane_tready),
     .arm_valid(arm.arm_valid),
     .arm_ready(arm.arm_ready),
-    .abort(arm.abort),
+    .abort(arm.cell_abort),
     .state(half.state),
     .fe_take(half.fe_take),
     .fe_take_cell(half.fe_take_cell),
