@@ -97,11 +97,32 @@ module ykp_decim_hb
     side_q[2] <= side_q[1];
   end
 
+  // Both contexts are summed and the context and run start select the result, which keeps
+  // these heavily loaded controls off the adder inputs.
+  logic signed [PairW-1:0] ctx_pair_i[Contexts][Pairs];
+  logic signed [PairW-1:0] ctx_pair_q[Contexts][Pairs];
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      ctx_pair_i[c][0] = PairW'(in_i) + PairW'(hist_i_q[c][Taps-2]);
+      ctx_pair_q[c][0] = PairW'(in_q) + PairW'(hist_q_q[c][Taps-2]);
+      for (int k = 1; k < Pairs; k++) begin
+        ctx_pair_i[c][k] = PairW'(hist_i_q[c][2*k-1]) + PairW'(hist_i_q[c][Taps-2-2*k]);
+        ctx_pair_q[c][k] = PairW'(hist_q_q[c][2*k-1]) + PairW'(hist_q_q[c][Taps-2-2*k]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (emit) begin
       for (int k = 0; k < Pairs; k++) begin
-        pair_i_q[k] <= PairW'(tap_i[2*k]) + PairW'(tap_i[Taps-1-2*k]);
-        pair_q_q[k] <= PairW'(tap_q[2*k]) + PairW'(tap_q[Taps-1-2*k]);
+        if (in_first) begin
+          pair_i_q[k] <= (k == 0) ? PairW'(in_i) : '0;
+          pair_q_q[k] <= (k == 0) ? PairW'(in_q) : '0;
+        end else begin
+          pair_i_q[k] <= ctx_pair_i[in_ctx][k];
+          pair_q_q[k] <= ctx_pair_q[in_ctx][k];
+        end
       end
       centre_i_q <= tap_i[Centre];
       centre_q_q <= tap_q[Centre];

@@ -107,7 +107,8 @@ module ykp_fe_cell
   logic armed_short_q;
   logic armed_two_q;
   logic [PhaseW-1:0] armed_freq_q;
-  logic [SampleCountW-1:0] armed_first_q;
+  logic [SampleCountW-1:0] armed_sum_q;
+  logic [SampleCountW-1:0] armed_first;
   logic arm_take;
   logic [SampleCountW:0] arm_first_wide;
 
@@ -118,8 +119,26 @@ module ykp_fe_cell
 
   assign arm_ready = rst_n && !armed_q && !cell_abort;
   assign arm_take = arm_valid && arm_ready;
-  assign arm_first_wide = {1'b0, SampleCountW'(arm_cfg.sample_offset)} +
-      {1'b0, SampleCountW'(arm_cfg.cp_length)} - {1'b0, (arm_cfg.short_seq ? LeadShort : LeadLong)};
+  // The offset and CP length are added as a carry select, and the lead is taken off after
+  // the arm register, to keep the path from the arm port short.
+  localparam int unsigned SumLowW = 11;
+  localparam int unsigned SumHighW = SampleCountW - SumLowW;
+
+  logic [SumLowW:0] arm_sum_low;
+  logic [SumHighW-1:0] arm_sum_high0;
+  logic [SumHighW-1:0] arm_sum_high1;
+  logic [SampleCountW-1:0] arm_sum;
+
+  assign arm_sum_low = {1'b0, arm_cfg.sample_offset[SumLowW-1:0]} +
+      {1'b0, arm_cfg.cp_length[SumLowW-1:0]};
+  assign arm_sum_high0 = SumHighW'(arm_cfg.sample_offset[OffsetW-1:SumLowW]) +
+      SumHighW'(arm_cfg.cp_length[CpLenW-1:SumLowW]);
+  assign arm_sum_high1 = SumHighW'(arm_cfg.sample_offset[OffsetW-1:SumLowW]) +
+      SumHighW'(arm_cfg.cp_length[CpLenW-1:SumLowW]) + 1'b1;
+  assign arm_sum = {arm_sum_low[SumLowW] ? arm_sum_high1 : arm_sum_high0, arm_sum_low[SumLowW-1:0]};
+
+  assign arm_first_wide = {1'b0, armed_sum_q} - {1'b0, (armed_short_q ? LeadShort : LeadLong)};
+  assign armed_first = arm_first_wide[SampleCountW] ? '0 : arm_first_wide[SampleCountW-1:0];
 
   logic  armed_next;
   logic  armed_next_q;
@@ -181,7 +200,7 @@ module ykp_fe_cell
       armed_short_q <= arm_cfg.short_seq;
       armed_two_q   <= arm_cfg.two_reps && !arm_cfg.short_seq;
       armed_freq_q  <= arm_cfg.freq_shift;
-      armed_first_q <= arm_first_wide[SampleCountW] ? '0 : arm_first_wide[SampleCountW-1:0];
+      armed_sum_q   <= arm_sum;
     end
   end
 
@@ -252,7 +271,7 @@ module ykp_fe_cell
       .beat_marker       (beat_marker),
       .cell_abort        (cell_abort),
       .armed_next        (armed_next),
-      .armed_first       (armed_first_q),
+      .armed_first       (armed_first),
       .armed_freq        (armed_freq_q),
       .armed_short       (armed_short_q),
       .armed_two         (armed_two_q),
@@ -343,7 +362,7 @@ module ykp_fe_cell
       cap_two_q   <= armed_two_q;
       cap_short_q <= armed_short_q;
       cap_freq_q  <= armed_freq_q;
-      cap_first_q <= armed_first_q;
+      cap_first_q <= armed_first;
     end
     cap_end_q <= cap_first_q + (cap_short_q ? SpanShort : (cap_two_q ? SpanLongTwo : SpanLongOne));
     cap_deadline_q <= cap_end_q + DeadlineMargin;

@@ -81,33 +81,22 @@ module ykp_nco
     end
   end
 
-  // stage 1: high half and pending carry of the phase of this sample
-  logic [PhaseHalfW-1:0] high_q;
-  logic carry_in_q;
-  cplx_t data0_q;
-
-  always_ff @(posedge clk) begin
-    high_q <= in_first ? '0 : acc_high_q[in_ctx];
-    carry_in_q <= in_first ? 1'b0 : carry_q[in_ctx];
-    data0_q <= in_data;
-  end
-
-  // stage 2: turn index
+  // stage 1: turn index from the high half and its pending carry
   logic [PhaseHalfW-1:0] high_sum;
   logic [TurnW-1:0] turn_q;
   cplx_t data1_q;
 
-  assign high_sum = high_q + PhaseHalfW'(carry_in_q);
+  assign high_sum = in_first ? '0 : acc_high_q[in_ctx] + PhaseHalfW'(carry_q[in_ctx]);
 
   always_ff @(posedge clk) begin
     turn_q  <= high_sum[PhaseHalfW-1-:TurnW];
-    data1_q <= data0_q;
+    data1_q <= in_data;
   end
 
   logic unused_phase_low;
   assign unused_phase_low = ^high_sum[PhaseHalfW-TurnW-1:0];
 
-  // stage 3: table lookup
+  // stage 2: table lookup
   logic [SampleW-1:0] sine_q;
   logic [SampleW-1:0] cosine_q;
   logic [1:0] quadrant_q;
@@ -123,7 +112,7 @@ module ykp_nco
     data2_q <= data1_q;
   end
 
-  // stage 4: quadrant folding, operand registers
+  // stage 3: quadrant folding, operand registers
   logic signed [SampleW-1:0] cos_q;
   logic signed [SampleW-1:0] sin_q;
   cplx_t data3_q;
@@ -150,18 +139,51 @@ module ykp_nco
     data3_q <= data2_q;
   end
 
-  // stage 5: products
-  logic signed [ProductW-1:0] i_cos_q;
-  logic signed [ProductW-1:0] q_sin_q;
-  logic signed [ProductW-1:0] i_sin_q;
-  logic signed [ProductW-1:0] q_cos_q;
+  // stages 4 and 5: products
+  logic signed [ProductW-1:0] i_cos;
+  logic signed [ProductW-1:0] q_sin;
+  logic signed [ProductW-1:0] i_sin;
+  logic signed [ProductW-1:0] q_cos;
 
-  always_ff @(posedge clk) begin
-    i_cos_q <= data3_q.i * cos_q;
-    q_sin_q <= data3_q.q * sin_q;
-    i_sin_q <= data3_q.i * sin_q;
-    q_cos_q <= data3_q.q * cos_q;
-  end
+  ykp_fe_mult #(
+      .AW(SampleW),
+      .BW(SampleW)
+  ) u_i_cos (
+      .clk    (clk),
+      .a      (data3_q.i),
+      .b      (cos_q),
+      .product(i_cos)
+  );
+
+  ykp_fe_mult #(
+      .AW(SampleW),
+      .BW(SampleW)
+  ) u_q_sin (
+      .clk    (clk),
+      .a      (data3_q.q),
+      .b      (sin_q),
+      .product(q_sin)
+  );
+
+  ykp_fe_mult #(
+      .AW(SampleW),
+      .BW(SampleW)
+  ) u_i_sin (
+      .clk    (clk),
+      .a      (data3_q.i),
+      .b      (sin_q),
+      .product(i_sin)
+  );
+
+  ykp_fe_mult #(
+      .AW(SampleW),
+      .BW(SampleW)
+  ) u_q_cos (
+      .clk    (clk),
+      .a      (data3_q.q),
+      .b      (cos_q),
+      .product(q_cos)
+  );
 
   // stage 6: sums with the rounding half
   localparam logic signed [SumW-1:0] Half = SumW'(1) <<< (Shift - 1);
@@ -171,8 +193,8 @@ module ykp_nco
   logic [ShiftedW-1:0] sum_i_q;
   logic [ShiftedW-1:0] sum_q_q;
 
-  assign sum_i = SumW'(i_cos_q) - SumW'(q_sin_q) + Half;
-  assign sum_q = SumW'(i_sin_q) + SumW'(q_cos_q) + Half;
+  assign sum_i = SumW'(i_cos) - SumW'(q_sin) + Half;
+  assign sum_q = SumW'(i_sin) + SumW'(q_cos) + Half;
 
   logic unused_fraction;
   assign unused_fraction = ^{sum_i[Shift-1:0], sum_q[Shift-1:0]};
