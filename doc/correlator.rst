@@ -28,13 +28,13 @@ For an item started in cycle I:
      - sample memory read of word 512·(antenna div 2) + t, bank antenna mod 2, t = 0 .. M/2 − 1
    * - I + 9 + t
      - spectrum word t and root bin pair t taken
-   * - I + 14 + t
+   * - I + 15 + t
      - products of word t enter the IFFT
-   * - I + 555 + p
+   * - I + 556 + p
      - IFFT output pair p
-   * - I + 563 + M/2
+   * - I + 566 + M/2
      - combine of the item complete
-   * - I + 564 + M/2
+   * - I + 567 + M/2
      - ``done.valid`` for the root's last item, if the output queue was empty
 
 An ``ItemEnd`` token takes no IFFT time. It leaves the input register at once into a token queue of eight entries and is passed to the detector after every item started before it has been combined, and after the ``pdp_done`` of any root that those items completed. Tokens and ``pdp_done`` records share one output queue of 16 entries, so the detector sees them in the order in which they became ready. ``pdp_done`` of an ``ItemIfft`` record has status 0. A token's record carries the token's cell, slot and status, and its total is zero.

@@ -48,19 +48,19 @@ Sequence per root
      - 1 to 35
      - moves the boundary generator of the upper lane to the window that holds point M/2, one boundary per cycle
    * - pass
-     - M/2 + 6
+     - M/2 + 7
      - reads the PDP (words 0 to M/2−1 in order), then ``buf_free``
    * - noise
      - 34
      - noise quotient and group threshold
    * - evaluation
-     - W + 17
+     - W + 20
      - only if the root passes the group threshold and has W > 0 windows
    * - finish
      - 2
      - per-slot counts updated, then idle with ``ready`` high
 
-The set-up starts in the cycle after the root is accepted. ``buf_free`` pulses with the cell and buffer of the root in the cycle after the pass phase. A token is accepted only while the detector is idle, so its summary record follows every record of the roots accepted before it. The measured cycle counts are given under "Cycle budget".
+The set-up starts in the cycle after the root is accepted. ``buf_free`` pulses with the cell and buffer of the root in the cycle after the pass phase. A token is accepted only while the detector is idle, so its summary record follows every record of the roots accepted before it. The cycle counts are totalled under "Cycle budget".
 
 Noise estimate and group threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -146,4 +146,4 @@ For an ItemEnd token the summary record carries the token's status, the roots co
 Cycle budget
 ~~~~~~~~~~~~
 
-From one accept to the next, a root costs 20 + seek + (M/2 + 6) + 34 + 2 cycles, plus W + 17 cycles when it passes the group threshold. At M = 1,024 this is at most 690 cycles, within the 800 cycles allowed. In simulation the longest root at M = 1,024 took 688 cycles (64 windows with 64 detections, Ncs 13) and the longest root at M = 256 took 302 cycles.
+From one accept to the next, a root costs 20 + seek + (M/2 + 7) + 34 + 2 cycles, plus W + 20 cycles when it passes the group threshold. At M = 1,024 this is at most 694 cycles, within the 800 cycles allowed.

@@ -242,8 +242,12 @@ module ykp_cell_ctrl
 
   assign late = marker ? late_marker_q : late_plain_q;
 
-  // ring entry address
-  assign index_mask = ~({RingIdxW{1'b1}} << dring_log2);
+  // ring entry address; the index mask is registered to keep the size clamp and shift out of
+  // the address add, so a new DRING_LOG2 applies from the second cycle after its write
+  always_ff @(posedge clk) begin
+    if (!rst_n) index_mask <= '0;
+    else index_mask <= ~({RingIdxW{1'b1}} << dring_log2);
+  end
   assign entry = dring_base[AxiAddrW-1:8] + (AxiAddrW - 8)'(cons_q & index_mask);
 
   // fetch sequence

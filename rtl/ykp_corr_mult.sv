@@ -18,7 +18,7 @@ module ykp_corr_mult
     output logic [1:0][OutW-1:0] out_q
 );
 
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 6;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned MaxShift = SampleW + 1;
   localparam int unsigned WideW = SampleW + 2;
@@ -82,26 +82,28 @@ module ykp_corr_mult
     root_q <= bin_round_q;
   end
 
-  // products with the conjugate root, in two halves of the root bin to meet the clock
-  localparam int unsigned SplitW = SampleW / 2;
-  localparam int unsigned PartW = SampleW + SplitW + 1;
+  // products with the conjugate root, in three pieces of the root bin to meet the clock
+  localparam int unsigned Pieces = 3;
+  localparam int unsigned PieceW = 6;
+  localparam int unsigned TopW = SampleW - (Pieces - 1) * PieceW;
+  localparam int unsigned PartW = SampleW + PieceW + 1;
 
-  function automatic logic [1:0][PartW-1:0] product(input logic signed [SampleW-1:0] x,
-                                                    input logic signed [SampleW-1:0] g);
-    logic [1:0][PartW-1:0] part;
-    part[1] = PartW'(x) * PartW'($signed(g[SampleW-1:SplitW]));
-    part[0] = PartW'(x) * PartW'($signed({1'b0, g[SplitW-1:0]}));
+  typedef logic [Pieces-1:0][PartW-1:0] parts_t;
+
+  function automatic parts_t product(input logic signed [SampleW-1:0] x,
+                                     input logic signed [SampleW-1:0] g);
+    parts_t part;
+    for (int p = 0; p < Pieces - 1; p++) begin
+      part[p] = PartW'(x) * PartW'($signed({1'b0, g[p*PieceW+:PieceW]}));
+    end
+    part[Pieces-1] = PartW'(x) * PartW'($signed(g[SampleW-1-:TopW]));
     return part;
   endfunction
 
-  function automatic logic signed [SumW-1:0] join_halves(input logic [1:0][PartW-1:0] part);
-    return (SumW'($signed(part[1])) <<< SplitW) + SumW'($signed(part[0]));
-  endfunction
-
-  logic [1:0][1:0][PartW-1:0] prod_ii_q;
-  logic [1:0][1:0][PartW-1:0] prod_qq_q;
-  logic [1:0][1:0][PartW-1:0] prod_qi_q;
-  logic [1:0][1:0][PartW-1:0] prod_iq_q;
+  parts_t [1:0] prod_ii_q;
+  parts_t [1:0] prod_qq_q;
+  parts_t [1:0] prod_qi_q;
+  parts_t [1:0] prod_iq_q;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
@@ -112,23 +114,65 @@ module ykp_corr_mult
     end
   end
 
-  // sum and round half up
-  logic signed [1:0][SumW-1:0] sum_i;
-  logic signed [1:0][SumW-1:0] sum_q;
+  // sums below and above the rounding point; the low sum, with the rounding constant, only
+  // carries into the result, and a difference can make it negative
+  localparam int unsigned LowW = FracW + 5;
+  localparam int unsigned HighW = SumW - FracW;
 
-  always_comb begin
+  typedef logic signed [LowW-1:0] low_t;
+  typedef logic [HighW-1:0] high_t;
+
+  function automatic logic [SumW-1:0] term(input logic [PartW-1:0] part, input int piece);
+    return SumW'($signed(part)) << (piece * PieceW);
+  endfunction
+
+  localparam int unsigned CarryW = LowW - FracW;
+
+  typedef logic signed [CarryW-1:0] carry_t;
+
+  carry_t [1:0] carry_i_q;
+  carry_t [1:0] carry_q_q;
+  high_t  [1:0] high_i_q;
+  high_t  [1:0] high_q_q;
+
+  always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      sum_i[lane] = (join_halves(prod_ii_q[lane]) + join_halves(prod_qq_q[lane]) +
-                     SumW'(1 << (FracW - 1))) >>> FracW;
-      sum_q[lane] = (join_halves(prod_qi_q[lane]) - join_halves(prod_iq_q[lane]) +
-                     SumW'(1 << (FracW - 1))) >>> FracW;
+      low_t low_i;
+      low_t low_q;
+      high_t high_i;
+      high_t high_q;
+      logic [SumW-1:0] plus_i;
+      logic [SumW-1:0] plus_q;
+      logic [SumW-1:0] minus_q;
+      low_i  = low_t'(1 << (FracW - 1));
+      low_q  = low_t'(1 << (FracW - 1));
+      high_i = '0;
+      high_q = '0;
+      for (int p = 0; p < Pieces; p++) begin
+        plus_i  = term(prod_ii_q[lane][p], p);
+        low_i   = low_i + low_t'(plus_i[FracW-1:0]);
+        high_i  = high_i + plus_i[SumW-1:FracW];
+        plus_i  = term(prod_qq_q[lane][p], p);
+        low_i   = low_i + low_t'(plus_i[FracW-1:0]);
+        high_i  = high_i + plus_i[SumW-1:FracW];
+        plus_q  = term(prod_qi_q[lane][p], p);
+        low_q   = low_q + low_t'(plus_q[FracW-1:0]);
+        high_q  = high_q + plus_q[SumW-1:FracW];
+        minus_q = term(prod_iq_q[lane][p], p);
+        low_q   = low_q - low_t'(minus_q[FracW-1:0]);
+        high_q  = high_q - minus_q[SumW-1:FracW];
+      end
+      carry_i_q[lane] <= low_i[LowW-1:FracW];
+      carry_q_q[lane] <= low_q[LowW-1:FracW];
+      high_i_q[lane]  <= high_i;
+      high_q_q[lane]  <= high_q;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      out_i[lane] <= OutW'(sum_i[lane]);
-      out_q[lane] <= OutW'(sum_q[lane]);
+      out_i[lane] <= OutW'(high_i_q[lane] + HighW'(carry_i_q[lane]));
+      out_q[lane] <= OutW'(high_q_q[lane] + HighW'(carry_q_q[lane]));
     end
   end
 

@@ -104,11 +104,6 @@ module ykp_corr_power
     return result;
   endfunction
 
-  function automatic logic [SquareW-1:0] square(input parts_t part);
-    return (SquareW'($signed(part.high)) << (2 * LowW)) +
-        (SquareW'($signed(part.middle)) << (LowW + 1)) + SquareW'($signed(part.low));
-  endfunction
-
   tag_t square_tag_q;
   parts_t [1:0] square_i_q;
   parts_t [1:0] square_q_q;
@@ -125,6 +120,45 @@ module ykp_corr_power
     end
   end
 
+  // partial products summed below and above bit Split, then joined; rounding enters the low sum
+  localparam int unsigned Split = 2 * LowW;
+  localparam int unsigned LowSumW = Split + 3;
+  localparam int unsigned HighSumW = PowerW - Split;
+
+  function automatic logic [2:0][PowerW-1:0] terms(input parts_t part);
+    logic [2:0][PowerW-1:0] result;
+    result[0] = PowerW'($signed(part.high)) << Split;
+    result[1] = PowerW'($signed(part.middle)) << (LowW + 1);
+    result[2] = PowerW'($signed(part.low));
+    return result;
+  endfunction
+
+  tag_t split_tag_q;
+  logic [1:0][LowSumW-1:0] low_sum_q;
+  logic [1:0][HighSumW-1:0] high_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) split_tag_q <= '0;
+    else split_tag_q <= square_tag_q;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [5:0][PowerW-1:0] term;
+      logic [LowSumW-1:0] low_sum;
+      logic [HighSumW-1:0] high_sum;
+      term = {terms(square_i_q[lane]), terms(square_q_q[lane])};
+      low_sum = LowSumW'(Round);
+      high_sum = '0;
+      for (int t = 0; t < 6; t++) begin
+        low_sum  = low_sum + LowSumW'(term[t][Split-1:0]);
+        high_sum = high_sum + term[t][PowerW-1:Split];
+      end
+      low_sum_q[lane]  <= low_sum;
+      high_sum_q[lane] <= high_sum;
+    end
+  end
+
   // point value, rounded half up and saturated
   tag_t point_tag_q;
   pdp_t [1:0] point_q;
@@ -133,14 +167,16 @@ module ykp_corr_power
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      power[lane]  = PowerW'(square(square_i_q[lane])) + PowerW'(square(square_q_q[lane]));
-      scaled[lane] = (power[lane] + PowerW'(Round)) >> PdpShift;
+      power[lane] = {
+        high_sum_q[lane] + HighSumW'(low_sum_q[lane][LowSumW-1:Split]), low_sum_q[lane][Split-1:0]
+      };
+      scaled[lane] = power[lane] >> PdpShift;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) point_tag_q <= '0;
-    else point_tag_q <= square_tag_q;
+    else point_tag_q <= split_tag_q;
   end
 
   always_ff @(posedge clk) begin

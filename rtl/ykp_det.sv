@@ -12,9 +12,9 @@ module ykp_det
 );
 
   localparam int unsigned SetupCycles = 20;
-  localparam int unsigned DrainCycles = 6;
+  localparam int unsigned DrainCycles = 7;
   localparam int unsigned NoiseCycles = PdpW + 2;
-  localparam int unsigned EvalDrainCycles = 16;
+  localparam int unsigned EvalDrainCycles = 19;
   localparam int unsigned StepW = 6;
   localparam int unsigned BaseW = RootPosW + NzcW;
   localparam int unsigned SpanW = WindowCountW + NzcW;
@@ -154,13 +154,15 @@ module ykp_det
       .product(factor_product)
   );
 
-  // a point is below when point * M * 256 < PRE_THRESH * total
-  assign pre_round = job_q.short_seq ? factor_product + PreW'(2 ** 16 - 1) :
-      factor_product + PreW'(2 ** 18 - 1);
+  // a point is below when point * M * 256 < PRE_THRESH * total; the quotient is rounded up
+  // by an increment on the shifted product rather than an add across its whole width
+  assign pre_round = job_q.short_seq ?
+      (factor_product >> 16) + PreW'(factor_product[15:0] != '0) :
+      (factor_product >> 18) + PreW'(factor_product[17:0] != '0);
 
   always_ff @(posedge clk) begin
     if (state_q == DetSetup) begin
-      pre_scaled_q <= job_q.short_seq ? (pre_round >> 16) : (pre_round >> 18);
+      pre_scaled_q <= pre_round;
       limit_q <= (pre_scaled_q > PreW'(2 ** PdpW)) ? LimitW'(2 ** PdpW) : LimitW'(pre_scaled_q);
     end
     if (state_q == DetNoise) thresh_a_sum_q <= factor_product;
@@ -364,15 +366,43 @@ module ykp_det
     pair_max_q   <= (point_q[1] > point_q[0]) ? point_q[1] : point_q[0];
   end
 
+  // the noise sum in two halves: the carry of the low half joins the high half a cycle later,
+  // which the drain phase covers
+  localparam int unsigned NoiseLowW = PdpSumW / 2;
+  localparam int unsigned NoiseHighW = PdpSumW - NoiseLowW;
+
+  logic [NoiseLowW:0] noise_low_next;
+  logic [NoiseLowW-1:0] noise_low_q;
+  logic [NoiseHighW-1:0] noise_high_q;
+  logic noise_carry_q;
+  logic [PdpW-NoiseLowW:0] pair_high_q;
+  logic noise_high_en_q;
+
+  assign noise_low_next = {1'b0, noise_low_q} + (NoiseLowW + 1)'(pair_sum_q[NoiseLowW-1:0]);
+  assign noise_sum_q = {noise_high_q, noise_low_q};
+
   always_ff @(posedge clk) begin
+    if (!rst_n) noise_high_en_q <= 1'b0;
+    else noise_high_en_q <= pair_valid_q && state_q != DetSetup;
+  end
+
+  always_ff @(posedge clk) begin
+    pair_high_q <= pair_sum_q[PdpW:NoiseLowW];
     if (state_q == DetSetup) begin
-      noise_sum_q <= '0;
+      noise_low_q <= '0;
+      noise_carry_q <= 1'b0;
       noise_count_q <= '0;
       max_q <= '0;
     end else if (pair_valid_q) begin
-      noise_sum_q   <= noise_sum_q + PdpSumW'(pair_sum_q);
+      noise_low_q   <= noise_low_next[NoiseLowW-1:0];
+      noise_carry_q <= noise_low_next[NoiseLowW];
       noise_count_q <= noise_count_q + CountPtsW'(pair_count_q);
       if (pair_max_q > max_q) max_q <= pair_max_q;
+    end
+    if (state_q == DetSetup) begin
+      noise_high_q <= '0;
+    end else if (noise_high_en_q) begin
+      noise_high_q <= noise_high_q + NoiseHighW'(pair_high_q) + NoiseHighW'(noise_carry_q);
     end
   end
 

@@ -29,7 +29,8 @@ module ykp_det_eval
     output logic [TaW-1:0] out_advance
 );
 
-  localparam int unsigned Lat = 9;
+  localparam int unsigned Lat = 12;
+  localparam int unsigned DetectLat = 6;
   localparam int unsigned SideW = FactorW + PdpW;
   localparam int unsigned DistW = PointW + 1;
   localparam int unsigned AdvW = TaW + 2;
@@ -129,29 +130,39 @@ module ykp_det_eval
     above_b_s3   <= above_b_s2;
   end
 
-  // products are valid in the third cycle after the window
-  logic above_a_s4;
-  logic [1:0] sidelobe_s4;
+  logic [1:0] side_hit_s4;
+  pdp_t [1:0] neighbour_s4;
   logic above_b_s4;
+
+  always_ff @(posedge clk) begin
+    side_hit_s4  <= side_hit_s3;
+    neighbour_s4 <= neighbour_s3;
+    above_b_s4   <= above_b_s3;
+  end
+
+  // products are valid in the fourth cycle after the window
+  logic above_a_s5;
+  logic [1:0] sidelobe_s5;
+  logic above_b_s5;
   logic [ThreshProdW:0] scaled_peak;
 
   assign scaled_peak = (ThreshProdW + 1)'({count_product, 8'h00});
 
   always_ff @(posedge clk) begin
-    above_a_s4 <= (scaled_peak >= {1'b0, thresh_a_sum});
+    above_a_s5 <= (scaled_peak >= {1'b0, thresh_a_sum});
     for (int side = 0; side < 2; side++) begin
-      sidelobe_s4[side] <= side_hit_s3[side] &&
-          (SideW'({neighbour_s3[side], 8'h00}) > sidelobe_product);
+      sidelobe_s5[side] <= side_hit_s4[side] &&
+          (SideW'({neighbour_s4[side], 8'h00}) > sidelobe_product);
     end
-    above_b_s4 <= above_b_s3;
+    above_b_s5 <= above_b_s4;
   end
 
-  logic detect_s5;
-  logic [2:0] detect_q;
+  logic detect_s6;
+  logic [Lat-DetectLat-2:0] detect_q;
 
   always_ff @(posedge clk) begin
-    detect_s5 <= above_a_s4 && above_b_s4 && (sidelobe_s4 == 2'b00);
-    detect_q  <= {detect_q[1:0], detect_s5};
+    detect_s6 <= above_a_s5 && above_b_s5 && (sidelobe_s5 == 2'b00);
+    detect_q  <= {detect_q[Lat-DetectLat-3:0], detect_s6};
   end
 
   // timing advance from the window start, refined by the interpolation
@@ -181,7 +192,7 @@ module ykp_det_eval
   end
 
   always_ff @(posedge clk) begin
-    out_detect <= detect_q[2];
+    out_detect <= detect_q[Lat-DetectLat-2];
     out_index <= index_q[Lat-2];
     out_peak <= peak_q[Lat-2];
     out_advance <= advance[AdvW-1] ? '0 : advance[TaW-1:0];

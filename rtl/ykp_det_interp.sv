@@ -14,15 +14,26 @@ module ykp_det_interp
   localparam int unsigned QuotW = PdpW + 7;
   localparam logic signed [CorrW-1:0] HalfPoint = CorrW'(8);
 
+  // own copy of the window, away from the threshold products
+  pdp_t peak_s0;
+  pdp_t left_s0;
+  pdp_t right_s0;
+
+  always_ff @(posedge clk) begin
+    peak_s0  <= peak;
+    left_s0  <= left;
+    right_s0 <= right;
+  end
+
   // neighbour sum and difference
   logic [SumW-1:0] sum_s1;
   logic signed [SumW:0] diff_s1;
   pdp_t peak_s1;
 
   always_ff @(posedge clk) begin
-    sum_s1  <= {1'b0, left} + {1'b0, right};
-    diff_s1 <= $signed({2'b00, right}) - $signed({2'b00, left});
-    peak_s1 <= peak;
+    sum_s1  <= {1'b0, left_s0} + {1'b0, right_s0};
+    diff_s1 <= $signed({2'b00, right_s0}) - $signed({2'b00, left_s0});
+    peak_s1 <= peak_s0;
   end
 
   // curvature d = 2 peak - left - right, numerator magnitude
@@ -72,28 +83,74 @@ module ykp_det_interp
     zero_s4 <= zero_s3;
   end
 
-  // three restoring steps for quotient bits 2..0
-  logic [QuotW-1:0] rem_s5;
-  logic [QuotW-1:0] divisor_s5;
-  logic [2:0] quot_s5;
-  logic saturate_s5;
-  logic concave_s5;
-  logic negative_s5;
-  logic zero_s5;
+  // three restoring steps for quotient bits 2..0; the trial subtractions of bits 2 and 1 take
+  // two cycles each, the low part first with its borrow registered
+  localparam int unsigned LowW = QuotW / 2;
+  localparam int unsigned HighW = QuotW - LowW;
+
+  typedef struct packed {
+    logic [QuotW-1:0] rem;
+    logic [QuotW-1:0] divisor;
+    logic [2:0] quot;
+    logic saturate;
+    logic concave;
+    logic negative;
+    logic zero;
+  } step_t;
+
+  typedef struct packed {
+    step_t step;
+    logic [LowW-1:0] low;
+    logic borrow;
+  } half_t;
+
+  function automatic half_t low_trial(input step_t step, input int unsigned bit_index);
+    half_t result;
+    logic [LowW-1:0] subtrahend;
+    logic [LowW:0] low;
+    subtrahend = LowW'(step.divisor << bit_index);
+    low = {1'b0, step.rem[LowW-1:0]} - {1'b0, subtrahend};
+    result.step = step;
+    result.low = low[LowW-1:0];
+    result.borrow = low[LowW];
+    return result;
+  endfunction
+
+  function automatic step_t high_trial(input half_t half, input int unsigned bit_index);
+    step_t result;
+    logic [HighW-1:0] subtrahend;
+    logic [HighW:0] high;
+    subtrahend = HighW'((half.step.divisor << bit_index) >> LowW);
+    high = {1'b0, half.step.rem[QuotW-1:LowW]} - {1'b0, subtrahend} - (HighW + 1)'(half.borrow);
+    result = half.step;
+    if (!high[HighW]) begin
+      result.rem = {high[HighW-1:0], half.low};
+      result.quot[bit_index] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  step_t step_s4;
+  half_t half2_q;
+  step_t step2_q;
+  half_t half1_q;
+  step_t step1_q;
+
+  assign step_s4 = '{
+          rem: rem_s4,
+          divisor: divisor_s4,
+          quot: 3'b000,
+          saturate: saturate_s4,
+          concave: concave_s4,
+          negative: negative_s4,
+          zero: zero_s4
+      };
 
   always_ff @(posedge clk) begin
-    divisor_s5 <= divisor_s4;
-    saturate_s5 <= saturate_s4;
-    concave_s5 <= concave_s4;
-    negative_s5 <= negative_s4;
-    zero_s5 <= zero_s4;
-    if (rem_s4 >= {divisor_s4[QuotW-3:0], 2'b00}) begin
-      rem_s5  <= rem_s4 - {divisor_s4[QuotW-3:0], 2'b00};
-      quot_s5 <= 3'b100;
-    end else begin
-      rem_s5  <= rem_s4;
-      quot_s5 <= 3'b000;
-    end
+    half2_q <= low_trial(step_s4, 2);
+    step2_q <= high_trial(half2_q, 2);
+    half1_q <= low_trial(step2_q, 1);
+    step1_q <= high_trial(half1_q, 1);
   end
 
   logic [QuotW-1:0] rem_s6;
@@ -104,20 +161,13 @@ module ykp_det_interp
   logic negative_s6;
   logic zero_s6;
 
-  always_ff @(posedge clk) begin
-    divisor_s6 <= divisor_s5;
-    saturate_s6 <= saturate_s5;
-    concave_s6 <= concave_s5;
-    negative_s6 <= negative_s5;
-    zero_s6 <= zero_s5;
-    if (rem_s5 >= {divisor_s5[QuotW-2:0], 1'b0}) begin
-      rem_s6  <= rem_s5 - {divisor_s5[QuotW-2:0], 1'b0};
-      quot_s6 <= quot_s5 | 3'b010;
-    end else begin
-      rem_s6  <= rem_s5;
-      quot_s6 <= quot_s5;
-    end
-  end
+  assign rem_s6 = step1_q.rem;
+  assign divisor_s6 = step1_q.divisor;
+  assign quot_s6 = step1_q.quot;
+  assign saturate_s6 = step1_q.saturate;
+  assign concave_s6 = step1_q.concave;
+  assign negative_s6 = step1_q.negative;
+  assign zero_s6 = step1_q.zero;
 
   logic [CorrW-1:0] magnitude_s7;
   logic concave_s7;

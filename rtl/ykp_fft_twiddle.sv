@@ -34,7 +34,6 @@ module ykp_fft_twiddle
   logic [Stages-2:0] bypass_q;
   cplx_t data_q[Stages-1];
 
-  logic [AngleW-1:0] angle_q;
   logic [2:0] octant_q;
   logic [7:0] rom_index;
   logic [MagW-1:0] cos_mag;
@@ -45,14 +44,6 @@ module ykp_fft_twiddle
   logic [MagW-1:0] sin_neg;
   logic signed [SampleW-1:0] w_re_q;
   logic signed [SampleW-1:0] w_im_q;
-  logic signed [ProductW-1:0] prod_rr_q;
-  logic signed [ProductW-1:0] prod_qi_q;
-  logic signed [ProductW-1:0] prod_ri_q;
-  logic signed [ProductW-1:0] prod_qr_q;
-  acc_t acc_re_q;
-  acc_t acc_im_q;
-  acc_t round_re;
-  acc_t round_im;
 
   // twiddle exponent n3 * (k1 + 2 k2) over the span, scaled to 1,024 points
   assign index  = in_first ? '0 : count_q;
@@ -86,11 +77,10 @@ module ykp_fft_twiddle
     for (int s = 1; s < Stages - 1; s++) data_q[s] <= data_q[s-1];
   end
 
-  // octant fold and table read
-  always_ff @(posedge clk) angle_q <= angle;
-  assign rom_index = angle_q[7] ? (8'd128 - {1'b0, angle_q[6:0]}) : {1'b0, angle_q[6:0]};
+  // octant fold and table read in the cycle of the input
+  assign rom_index = angle[7] ? (8'd128 - {1'b0, angle[6:0]}) : {1'b0, angle[6:0]};
 
-  always_ff @(posedge clk) octant_q <= angle_q[9:7];
+  always_ff @(posedge clk) octant_q <= angle[9:7];
 
   ykp_fft_rom u_rom (
       .clk(clk),
@@ -143,28 +133,111 @@ module ykp_fft_twiddle
     endcase
   end
 
-  // products of the registered operands
-  always_ff @(posedge clk) begin
-    prod_rr_q <= data_q[2].i * w_re_q;
-    prod_qi_q <= data_q[2].q * w_im_q;
-    prod_ri_q <= data_q[2].i * w_im_q;
-    prod_qr_q <= data_q[2].q * w_re_q;
-  end
+  // products, in three pieces of the twiddle to meet the clock
+  localparam int unsigned Pieces = 3;
+  localparam int unsigned PieceW = 6;
+  localparam int unsigned TopW = SampleW - (Pieces - 1) * PieceW;
+  localparam int unsigned PartW = SampleW + PieceW + 1;
+
+  typedef logic [Pieces-1:0][PartW-1:0] parts_t;
+
+  function automatic parts_t product(input logic signed [SampleW-1:0] x,
+                                     input logic signed [SampleW-1:0] w);
+    parts_t part;
+    for (int p = 0; p < Pieces - 1; p++) begin
+      part[p] = PartW'(x) * PartW'($signed({1'b0, w[p*PieceW+:PieceW]}));
+    end
+    part[Pieces-1] = PartW'(x) * PartW'($signed(w[SampleW-1-:TopW]));
+    return part;
+  endfunction
+
+  parts_t prod_rr_q;
+  parts_t prod_qi_q;
+  parts_t prod_ri_q;
+  parts_t prod_qr_q;
 
   always_ff @(posedge clk) begin
-    acc_re_q <= acc_t'(prod_rr_q) - acc_t'(prod_qi_q);
-    acc_im_q <= acc_t'(prod_ri_q) + acc_t'(prod_qr_q);
+    prod_rr_q <= product(data_q[1].i, w_re_q);
+    prod_qi_q <= product(data_q[1].q, w_im_q);
+    prod_ri_q <= product(data_q[1].i, w_im_q);
+    prod_qr_q <= product(data_q[1].q, w_re_q);
   end
 
-  // round half away from zero to the sample scale
-  assign round_re = acc_re_q + acc_t'(1 << (Frac - 1)) - acc_t'(acc_re_q[AccW-1]);
-  assign round_im = acc_im_q + acc_t'(1 << (Frac - 1)) - acc_t'(acc_im_q[AccW-1]);
+  // sums below and above bit Frac; a difference can make the low sum negative
+  localparam int unsigned LowW = Frac + 4;
+  localparam int unsigned HighW = AccW - Frac;
+  localparam int unsigned CarryW = LowW - Frac;
+
+  typedef logic signed [LowW-1:0] low_t;
+  typedef logic [HighW-1:0] high_t;
+
+  function automatic acc_t term(input logic [PartW-1:0] part, input int piece);
+    return acc_t'($signed(part)) << (piece * PieceW);
+  endfunction
+
+  logic [Frac-1:0] low_re_q;
+  logic [Frac-1:0] low_im_q;
+  logic signed [CarryW-1:0] carry_re_q;
+  logic signed [CarryW-1:0] carry_im_q;
+  high_t high_re_q;
+  high_t high_im_q;
+
+  always_ff @(posedge clk) begin
+    low_t  low_re;
+    low_t  low_im;
+    high_t high_re;
+    high_t high_im;
+    acc_t  plus;
+    acc_t  minus;
+    low_re  = '0;
+    low_im  = '0;
+    high_re = '0;
+    high_im = '0;
+    for (int p = 0; p < Pieces; p++) begin
+      plus = term(prod_rr_q[p], p);
+      minus = term(prod_qi_q[p], p);
+      low_re = low_re + low_t'(plus[Frac-1:0]) - low_t'(minus[Frac-1:0]);
+      high_re = high_re + plus[AccW-1:Frac] - minus[AccW-1:Frac];
+      plus = term(prod_ri_q[p], p);
+      minus = term(prod_qr_q[p], p);
+      low_im = low_im + low_t'(plus[Frac-1:0]) + low_t'(minus[Frac-1:0]);
+      high_im = high_im + plus[AccW-1:Frac] + minus[AccW-1:Frac];
+    end
+    low_re_q   <= low_re[Frac-1:0];
+    low_im_q   <= low_im[Frac-1:0];
+    carry_re_q <= low_re[LowW-1:Frac];
+    carry_im_q <= low_im[LowW-1:Frac];
+    high_re_q  <= high_re;
+    high_im_q  <= high_im;
+  end
+
+  // sum above bit Frac, which holds the sign, and the bits below
+  high_t acc_re_q;
+  high_t acc_im_q;
+  logic [Frac-1:0] rest_re_q;
+  logic [Frac-1:0] rest_im_q;
+
+  always_ff @(posedge clk) begin
+    acc_re_q  <= high_re_q + high_t'(carry_re_q);
+    acc_im_q  <= high_im_q + high_t'(carry_im_q);
+    rest_re_q <= low_re_q;
+    rest_im_q <= low_im_q;
+  end
+
+  // round half away from zero to the sample scale: the bits below carry in
+  // at half, or just above half for a negative sum
+  function automatic logic signed [SampleW-1:0] round(input high_t acc,
+                                                      input logic [Frac-1:0] rest);
+    logic up;
+    up = rest[Frac-1] && (!acc[HighW-1] || rest[Frac-2:0] != '0);
+    return SampleW'(acc + high_t'(up));
+  endfunction
 
   always_ff @(posedge clk) begin
     if (bypass_q[Stages-2]) out_data <= data_q[Stages-2];
     else begin
-      out_data.i <= SampleW'(round_re >>> Frac);
-      out_data.q <= SampleW'(round_im >>> Frac);
+      out_data.i <= round(acc_re_q, rest_re_q);
+      out_data.q <= round(acc_im_q, rest_im_q);
     end
   end
 

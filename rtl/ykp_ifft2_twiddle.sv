@@ -72,18 +72,7 @@ module ykp_ifft2_twiddle #(
     end
   end
 
-  // data alignment
-  logic [IndexW-1:0] index_q;
-  logic signed [Stages-2:0][DataW-1:0] data_i_q;
-  logic signed [Stages-2:0][DataW-1:0] data_q_q;
-
-  always_ff @(posedge clk) begin
-    index_q  <= index;
-    data_i_q <= {data_i_q[Stages-3:0], in_i};
-    data_q_q <= {data_q_q[Stages-3:0], in_q};
-  end
-
-  // table lookup and quadrant
+  // table lookup and quadrant in the cycle of the input
   logic [RomAddrW-1:0] cos_addr;
   logic [RomAddrW-1:0] sin_addr;
   logic [TwW-1:0] cos_value;
@@ -94,8 +83,10 @@ module ykp_ifft2_twiddle #(
   logic signed [TwW-1:0] tw_q;
   logic signed [TwW-1:0] tw_i_q;
   logic signed [TwW-1:0] tw_q_q;
+  logic signed [Stages-2:0][DataW-1:0] data_i_q;
+  logic signed [Stages-2:0][DataW-1:0] data_q_q;
 
-  assign cos_addr = {1'b0, index_q[7:0]};
+  assign cos_addr = {1'b0, index[7:0]};
   assign sin_addr = RomAddrW'(256) - cos_addr;
 
   ykp_ifft2_rom u_cos (
@@ -118,9 +109,9 @@ module ykp_ifft2_twiddle #(
   logic [Stages-3:0] negate_i_q;
   logic [Stages-3:0] negate_q_q;
 
-  assign swap = index_q[8];
-  assign negate_i = index_q[9] ^ index_q[8];
-  assign negate_q = index_q[9];
+  assign swap = index[8];
+  assign negate_i = index[9] ^ index[8];
+  assign negate_q = index[9];
   assign tw_i = swap ? base_sin : base_cos;
   assign tw_q = swap ? base_cos : base_sin;
 
@@ -129,48 +120,44 @@ module ykp_ifft2_twiddle #(
     tw_q_q <= tw_q;
     negate_i_q <= {negate_i_q[Stages-4:0], negate_i};
     negate_q_q <= {negate_q_q[Stages-4:0], negate_q};
+    data_i_q <= {data_i_q[Stages-3:0], in_i};
+    data_q_q <= {data_q_q[Stages-3:0], in_q};
   end
 
-  // products, in two halves of the twiddle to meet the clock
-  localparam int unsigned SplitW = TwW / 2;
-  localparam int unsigned PartW = DataW + SplitW + 1;
+  // products, in three pieces of the twiddle to meet the clock
+  localparam int unsigned Pieces = 3;
+  localparam int unsigned PieceW = 6;
+  localparam int unsigned TopW = TwW - (Pieces - 1) * PieceW;
+  localparam int unsigned PartW = DataW + PieceW + 1;
 
-  function automatic logic [1:0][PartW-1:0] product(input logic signed [DataW-1:0] x,
-                                                    input logic signed [TwW-1:0] w);
-    logic [1:0][PartW-1:0] part;
-    part[1] = PartW'(x) * PartW'($signed(w[TwW-1:SplitW]));
-    part[0] = PartW'(x) * PartW'($signed({1'b0, w[SplitW-1:0]}));
+  typedef logic [Pieces-1:0][PartW-1:0] parts_t;
+
+  function automatic parts_t product(input logic signed [DataW-1:0] x,
+                                     input logic signed [TwW-1:0] w);
+    parts_t part;
+    for (int p = 0; p < Pieces - 1; p++) begin
+      part[p] = PartW'(x) * PartW'($signed({1'b0, w[p*PieceW+:PieceW]}));
+    end
+    part[Pieces-1] = PartW'(x) * PartW'($signed(w[TwW-1-:TopW]));
     return part;
   endfunction
 
-  logic [1:0][PartW-1:0] prod_ii_q;
-  logic [1:0][PartW-1:0] prod_qq_q;
-  logic [1:0][PartW-1:0] prod_iq_q;
-  logic [1:0][PartW-1:0] prod_qi_q;
+  parts_t prod_ii_q;
+  parts_t prod_qq_q;
+  parts_t prod_iq_q;
+  parts_t prod_qi_q;
 
   always_ff @(posedge clk) begin
-    prod_ii_q <= product(data_i_q[1], tw_i_q);
-    prod_qq_q <= product(data_q_q[1], tw_q_q);
-    prod_iq_q <= product(data_i_q[1], tw_q_q);
-    prod_qi_q <= product(data_q_q[1], tw_i_q);
+    prod_ii_q <= product(data_i_q[0], tw_i_q);
+    prod_qq_q <= product(data_q_q[0], tw_q_q);
+    prod_iq_q <= product(data_i_q[0], tw_q_q);
+    prod_qi_q <= product(data_q_q[0], tw_i_q);
   end
 
-
-  // sum and round half up
-  logic signed [SumW-1:0] sum_i;
-  logic signed [SumW-1:0] sum_q;
-  logic signed [SumW-1:0] round_i;
-  logic signed [SumW-1:0] round_q;
-  logic bypass;
-
-  // a negated term enters inverted, and its +1 joins the rounding constant, to keep one adder
-  function automatic logic [SumW-1:0] upper_term(input logic [PartW-1:0] part, input logic negate);
-    return (SumW'($signed(part)) <<< SplitW) ^ {SumW{negate}};
-  endfunction
-
-  function automatic logic [SumW-1:0] lower_term(input logic [PartW-1:0] part, input logic negate);
-    return SumW'($signed(part)) ^ {SumW{negate}};
-  endfunction
+  // sums below and above the rounding point; a negated term enters inverted with its +1 in
+  // the low sum, which with the rounding constant only carries into the result
+  localparam int unsigned LowW = FracW + 3;
+  localparam int unsigned HighW = DataW;
 
   logic negate_ii;
   logic negate_qq;
@@ -182,39 +169,58 @@ module ykp_ifft2_twiddle #(
   assign negate_iq = negate_q_q[Stages-3];
   assign negate_qi = negate_i_q[Stages-3];
 
-  logic [3:0][SumW-1:0] terms_i;
-  logic [3:0][SumW-1:0] terms_q;
-  logic [SumW-1:0] carry_i;
-  logic [SumW-1:0] carry_q;
+  function automatic logic [SumW-1:0] term(input logic [PartW-1:0] part, input int piece,
+                                           input logic negate);
+    return (SumW'($signed(part)) << (piece * PieceW)) ^ {SumW{negate}};
+  endfunction
 
-  assign terms_i[0] = upper_term(prod_ii_q[1], negate_ii);
-  assign terms_i[1] = lower_term(prod_ii_q[0], negate_ii);
-  assign terms_i[2] = upper_term(prod_qq_q[1], negate_qq);
-  assign terms_i[3] = lower_term(prod_qq_q[0], negate_qq);
-  assign carry_i = SumW'(1 << (FracW - 1)) + SumW'({negate_ii, 1'b0}) + SumW'({negate_qq, 1'b0});
-  assign sum_i = terms_i[0] + terms_i[1] + terms_i[2] + terms_i[3] + carry_i;
+  localparam int unsigned CarryW = LowW - FracW;
 
-  assign terms_q[0] = upper_term(prod_iq_q[1], negate_iq);
-  assign terms_q[1] = lower_term(prod_iq_q[0], negate_iq);
-  assign terms_q[2] = upper_term(prod_qi_q[1], negate_qi);
-  assign terms_q[3] = lower_term(prod_qi_q[0], negate_qi);
-  assign carry_q = SumW'(1 << (FracW - 1)) + SumW'({negate_iq, 1'b0}) + SumW'({negate_qi, 1'b0});
-  assign sum_q = terms_q[0] + terms_q[1] + terms_q[2] + terms_q[3] + carry_q;
+  logic [CarryW-1:0] carry_i_q;
+  logic [CarryW-1:0] carry_q_q;
+  logic [ HighW-1:0] high_i_q;
+  logic [ HighW-1:0] high_q_q;
 
-  assign round_i = sum_i >>> FracW;
-  assign round_q = sum_q >>> FracW;
+  always_ff @(posedge clk) begin
+    logic [LowW-1:0] low_i;
+    logic [LowW-1:0] low_q;
+    logic [HighW-1:0] high_i;
+    logic [HighW-1:0] high_q;
+    logic [3:0][SumW-1:0] terms;
+    low_i = LowW'(1 << (FracW - 1)) + LowW'(Pieces) * LowW'(negate_ii) +
+        LowW'(Pieces) * LowW'(negate_qq);
+    low_q = LowW'(1 << (FracW - 1)) + LowW'(Pieces) * LowW'(negate_iq) +
+        LowW'(Pieces) * LowW'(negate_qi);
+    high_i = '0;
+    high_q = '0;
+    for (int p = 0; p < Pieces; p++) begin
+      terms[0] = term(prod_ii_q[p], p, negate_ii);
+      terms[1] = term(prod_qq_q[p], p, negate_qq);
+      terms[2] = term(prod_iq_q[p], p, negate_iq);
+      terms[3] = term(prod_qi_q[p], p, negate_qi);
+      low_i = low_i + LowW'(terms[0][FracW-1:0]) + LowW'(terms[1][FracW-1:0]);
+      high_i = high_i + terms[0][FracW+:HighW] + terms[1][FracW+:HighW];
+      low_q = low_q + LowW'(terms[2][FracW-1:0]) + LowW'(terms[3][FracW-1:0]);
+      high_q = high_q + terms[2][FracW+:HighW] + terms[3][FracW+:HighW];
+    end
+    carry_i_q <= low_i[LowW-1:FracW];
+    carry_q_q <= low_q[LowW-1:FracW];
+    high_i_q  <= high_i;
+    high_q_q  <= high_q;
+  end
+
+  // join, or pass a skipped twiddle
+  logic bypass;
+
   assign bypass = BypassShort && short_q[Stages-2];
 
   always_ff @(posedge clk) begin
-    out_i <= bypass ? data_i_q[Stages-2] : round_i[DataW-1:0];
-    out_q <= bypass ? data_q_q[Stages-2] : round_q[DataW-1:0];
+    out_i <= bypass ? data_i_q[Stages-2] : high_i_q + HighW'(carry_i_q);
+    out_q <= bypass ? data_q_q[Stages-2] : high_q_q + HighW'(carry_q_q);
   end
 
   assign out_valid = valid_q[Stages-1];
   assign out_first = first_q[Stages-1];
   assign out_short = short_q[Stages-1];
-
-  logic unused_round;
-  assign unused_round = ^{round_i[SumW-1:DataW], round_q[SumW-1:DataW]};
 
 endmodule

@@ -105,7 +105,6 @@ module ykp_pdp
   logic [1:0] wr_target;
   tag_t pair_tag_q;
   logic [PdpW:0] pair_q;
-  logic [PdpSumW-1:0] sum_q;
 
   assign wr_en = wr_tag_q.valid && !ctx_killed[wr_tag_q.parity];
   assign wr_target = {ctx_cell[wr_tag_q.parity], ctx_buf[wr_tag_q.parity]};
@@ -119,21 +118,56 @@ module ykp_pdp
     pair_q <= {1'b0, wr_point_q[0]} + {1'b0, wr_point_q[1]};
   end
 
+  // the low half of the total takes the pair, its carry joins the high half a cycle later
+  localparam int unsigned SumLowW = PdpSumW / 2;
+  localparam int unsigned SumHighW = PdpSumW - SumLowW;
+
+  logic sum_en;
+  logic [SumLowW:0] low_next;
+  logic [SumLowW-1:0] sum_low_q;
+  logic carry_q;
+  logic high_en_q;
+  logic high_first_q;
+  logic high_last_q;
+  logic high_parity_q;
+  logic [PdpW-SumLowW:0] pair_high_q;
+  logic [SumHighW-1:0] sum_high_q;
+  logic [SumLowW-1:0] total_low_q;
+
+  assign sum_en = pair_tag_q.valid && ctx_sum[pair_tag_q.parity];
+  assign low_next = {1'b0, pair_tag_q.first ? SumLowW'(0) : sum_low_q} +
+      (SumLowW + 1)'(pair_q[SumLowW-1:0]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_q <= '0;
+      high_en_q <= 1'b0;
+      high_last_q <= 1'b0;
+      high_parity_q <= 1'b0;
       cmp_valid <= 1'b0;
       cmp_parity <= 1'b0;
     end else begin
-      cmp_valid  <= pair_tag_q.valid && pair_tag_q.last;
-      cmp_parity <= pair_tag_q.parity;
-      if (pair_tag_q.valid && ctx_sum[pair_tag_q.parity]) begin
-        sum_q <= (pair_tag_q.first ? '0 : sum_q) + PdpSumW'(pair_q);
-      end
+      high_en_q <= sum_en;
+      high_last_q <= pair_tag_q.valid && pair_tag_q.last;
+      high_parity_q <= pair_tag_q.parity;
+      cmp_valid <= high_last_q;
+      cmp_parity <= high_parity_q;
     end
   end
 
-  assign cmp_total = sum_q;
+  always_ff @(posedge clk) begin
+    if (sum_en) begin
+      sum_low_q <= low_next[SumLowW-1:0];
+      carry_q   <= low_next[SumLowW];
+    end
+    high_first_q <= pair_tag_q.first;
+    pair_high_q  <= pair_q[PdpW:SumLowW];
+    if (high_en_q) begin
+      sum_high_q <= (high_first_q ? '0 : sum_high_q) + SumHighW'(pair_high_q) + SumHighW'(carry_q);
+    end
+    total_low_q <= sum_low_q;
+  end
+
+  assign cmp_total = {sum_high_q, total_low_q};
 
   logic unused_pair_addr;
   assign unused_pair_addr = ^pair_tag_q.addr;

@@ -141,14 +141,12 @@ module ykp_regs
   count_t [NumCells-1:0][NumCounters-1:0] counter_q;
   count_t [NumLanes-1:0] lane_errors_q;
 
+  // the clear comes late from the bus, so it only selects between two finished values
   function automatic count_t count_next(input count_t value, input logic event_pulse,
                                         input logic clear);
-    count_t base;
-    base = clear ? '0 : value;
-    if (event_pulse && base != '1) begin
-      base = base + 1'b1;
-    end
-    return base;
+    count_t counted;
+    counted = (event_pulse && value != '1) ? value + 1'b1 : value;
+    return clear ? count_t'(event_pulse) : counted;
   endfunction
 
   // address decode in the setup phase
