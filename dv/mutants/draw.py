@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table.
+
+Lines are drawn with shuf from a fixed seed, half from control units and half from datapath units, and each
+drawn line gets the first operator of a fixed list that applies to it. Rows already in the table are kept;
+a later draw only adds rows for units that have none yet.
+"""
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+SEED = "yakima-prach-mutants"
+TOTAL = 30
+
+# unit name, file prefixes, class
+UNITS = [
+    ("host", ["ykp_host", "ykp_regs", "ykp_desc_fetch", "ykp_cell_ctrl"], "control"),
+    ("sched", ["ykp_sched"], "control"),
+    ("rpt", ["ykp_rpt"], "control"),
+    ("smem", ["ykp_smem"], "control"),
+    ("fe", ["ykp_fe", "ykp_nco", "ykp_decim"], "data"),
+    ("fft", ["ykp_fft"], "data"),
+    ("rootgen", ["ykp_rootgen"], "data"),
+    ("corr", ["ykp_corr", "ykp_ifft2", "ykp_pdp"], "data"),
+    ("det", ["ykp_det"], "data"),
+]
+
+# fixed operator list: (name, pattern, replacement), tried in this order
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("ge-to-gt", r"(?<![<>=])>=", ">"),
+    ("lt-to-le", r"(?<![<>=])<(?![<=])", "<="),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("invert-if", r"\bif \((.*)\)", r"if (!(\1))"),
+    ("drop-not", r"!(?!=)", ""),
+    ("one-to-two", r"(?<![\w'])1(?![\w'])", "2"),
+]
+
+SKIP = re.compile(r"^\s*(//|import|localparam|parameter|typedef|module|endmodule|input|output|logic|end|begin|case|default|always|assign\s+unused|\)|\(|genvar|for|bind|\.|`)")
+
+
+def unit_lines(prefixes):
+    lines = []
+    for path in sorted((ROOT / "rtl").glob("ykp_*.sv")):
+        if not any(path.stem == p or path.stem.startswith(p + "_") for p in prefixes):
+            continue
+        if path.stem.endswith("_if") or path.stem.endswith("_pkg") or "_chk" in path.stem:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if not text.strip() or SKIP.match(text):
+                continue
+            if any(re.search(op[1], text.split("//")[0]) for op in OPERATORS):
+                lines.append(f"{path.relative_to(ROOT)}:{number}")
+    return lines
+
+
+def shuf_seeded(items, count, tag):
+    cmd = f"shuf -n {count} --random-source=<(yes '{SEED}-{tag}' | head -c 100000)"
+    result = subprocess.run(
+        ["bash", "-c", cmd], input="\n".join(items) + "\n", capture_output=True, text=True, check=True
+    )
+    return [l for l in result.stdout.splitlines() if l]
+
+
+def test_for(path):
+    stem = Path(path).stem
+    if stem == "ykp_regs":
+        return "top_regs"
+    if stem.startswith("ykp_decim"):
+        return "unit_decim"
+    if stem.startswith("ykp_fft_"):
+        return "unit_fft_core"
+    if stem.startswith("ykp_ifft2"):
+        return "unit_ifft2"
+    if stem.startswith("ykp_rootgen"):
+        return "unit_rootgen"
+    return "top_long_one_root"
+
+
+def mutate(text):
+    code, _, comment = text.partition("//")
+    for name, pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            new = re.sub(pattern, replacement, code, count=1)
+            return name, new + (("//" + comment) if comment else "")
+    return None, None
+
+
+def main():
+    rows = []
+    if TABLE.exists():
+        rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
+    have_units = {r[1] for r in rows}
+    units = [u for u in UNITS if u[0] not in have_units and unit_lines(u[1])]
+    if not units:
+        print("no unit without rows")
+        return 0
+    per_class = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
+    next_id = len(rows) + 1
+    for klass in ("control", "data"):
+        members = [u for u in UNITS if u[2] == klass]
+        drawable = [u for u in members if u in units]
+        if not drawable:
+            continue
+        share = per_class[klass] // len(members)
+        extra = per_class[klass] - share * len(members)
+        for index, (name, prefixes, _) in enumerate(members):
+            if (name, prefixes, klass) not in drawable:
+                continue
+            count = share + (1 if index < extra else 0)
+            for location in shuf_seeded(unit_lines(prefixes), count, name):
+                path, number = location.rsplit(":", 1)
+                text = (ROOT / path).read_text().splitlines()[int(number) - 1]
+                op, new = mutate(text)
+                rows.append([f"M{next_id:02d}", name, klass, path, number, op, text.strip(), new.strip(), test_for(path)])
+                next_id += 1
+    header = "id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest"
+    TABLE.write_text(header + "\n" + "\n".join("\t".join(r) for r in rows) + "\n")
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
