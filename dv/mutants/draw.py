@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for the mutant table.
+"""Draw one-line RTL faults for the mutant table: python3 dv/mutants/draw.py [UNIT ...]
 
 Lines are drawn with shuf from a fixed seed, half from control units and half from datapath units, and each
 drawn line gets the first operator of a fixed list that applies to it. Rows already in the table are kept;
@@ -45,6 +45,8 @@ OPERATORS = [
     ("one-to-two", r"(?<![\w'])1(?![\w'])", "2"),
 ]
 
+# declarations of signals of a named type, such as "half_t [1:0] take_half;"
+DECLARATION = re.compile(r"^\s*\w+_[te]\b(\s*\[[^]]*\])*\s+\w+(\s*\[[^]]*\])*\s*[;,=]")
 SKIP = re.compile(r"^\s*(//|import|localparam|parameter|typedef|module|endmodule|input|output|logic|end|begin|case|default|always|assign\s+unused|\)|\(|genvar|for|bind|\.|`)")
 
 
@@ -56,9 +58,9 @@ def unit_lines(prefixes):
         if path.stem.endswith("_if") or path.stem.endswith("_pkg") or "_chk" in path.stem:
             continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
-            if not text.strip() or SKIP.match(text):
+            if not text.strip() or SKIP.match(text) or DECLARATION.match(text):
                 continue
-            if any(re.search(op[1], text.split("//")[0]) for op in OPERATORS):
+            if any(re.search(op[1], outside_brackets(text.split("//")[0])) for op in OPERATORS):
                 lines.append(f"{path.relative_to(ROOT)}:{number}")
     return lines
 
@@ -86,11 +88,26 @@ def test_for(path):
     return "top_long_one_root"
 
 
+def outside_brackets(code):
+    """The code with every character inside [...] replaced by a space, so selects keep their widths."""
+    depth, out = 0, []
+    for char in code:
+        if char == "[":
+            depth += 1
+        out.append(" " if depth else char)
+        if char == "]":
+            depth = max(0, depth - 1)
+    return "".join(out)
+
+
 def mutate(text):
     code, _, comment = text.partition("//")
+    visible = outside_brackets(code)
     for name, pattern, replacement in OPERATORS:
-        if re.search(pattern, code):
-            new = re.sub(pattern, replacement, code, count=1)
+        match = re.search(pattern, visible)
+        if match:
+            start, end = match.span()
+            new = code[:start] + match.expand(replacement) + code[end:]
             return name, new + (("//" + comment) if comment else "")
     return None, None
 
@@ -100,7 +117,8 @@ def main():
     if TABLE.exists():
         rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
     have_units = {r[1] for r in rows}
-    units = [u for u in UNITS if u[0] not in have_units and unit_lines(u[1])]
+    wanted = set(sys.argv[1:]) or {u[0] for u in UNITS}
+    units = [u for u in UNITS if u[0] in wanted and u[0] not in have_units and unit_lines(u[1])]
     if not units:
         print("no unit without rows")
         return 0
