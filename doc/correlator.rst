@@ -12,7 +12,7 @@ The correlator holds one accepted item in an input register (``item.ready`` is h
 - the root generator holds the item's root and size;
 - fewer than eight started items have not yet left the IFFT.
 
-If the prepared root or size differs from the item's, the correlator requests a new preparation (``prep_valid`` until ``prep_ready``) as soon as the item is in the input register. The new root counts as prepared from the cycle after ``prep_ready`` is seen high again after the transfer, or 400 cycles after the transfer, whichever comes first, because the root generator holds ``prep_ready`` low while it prepares. Consecutive items of one root are started without a new preparation. With 1,024-point items the preparation fits in the previous item, so no bubble appears. A 256-point item whose root differs from the previous item's waits for the preparation (about 240 cycles), so a change of root between 256-point items costs about 110 idle cycles.
+If the prepared root or size differs from the item's, the correlator requests a new preparation (``prep_valid`` until ``prep_ready``) as soon as the item is in the input register. The new root counts as prepared from the cycle after ``prep_ready`` is seen high again after the transfer, or 400 cycles after the transfer, whichever comes first, because the root generator holds ``prep_ready`` low while it prepares. Consecutive items of one root are started without a new preparation. The root generator prepares a root within 27 cycles of the transfer, which fits in the previous item at both sizes, so a change of root or size leaves no bubble.
 
 For an item started in cycle I:
 

@@ -48,18 +48,18 @@ The unit has ``clk``, ``rst_n`` and the ``gen`` modport of ``ykp_root_if``.
 Operation
 ~~~~~~~~~
 
-A root is prepared by one transfer on ``prep_valid`` and ``prep_ready``. ``prep_ready`` falls in the cycle after the transfer and rises again when the root is prepared, at most 262 cycles later. The prepared root replaces the previous one only at that moment, so streams started while a preparation runs still use the previous root. A ``start`` in cycle s streams the root prepared before cycle s, with its own length: bin pair t (t = 0 to M/2−1) is presented in cycle s + 8 + t (``RootGenLat`` = 8) with ``bin_valid`` high. The next ``start`` may come in cycle s + M/2 at the earliest, which gives back-to-back streams with no idle cycle, also when the root or the length changes. A ``start`` before any preparation since reset streams u = 0 parameters (every bin equal to (32767, 0) in the band) and is a usage error flagged by the checker.
+A root is prepared by one transfer on ``prep_valid`` and ``prep_ready``. ``prep_ready`` falls in the cycle after the transfer and rises again when the root is prepared, at most 27 cycles after the transfer cycle. The prepared root replaces the previous one only at that moment, so streams started while a preparation runs still use the previous root. A ``start`` in cycle s streams the root prepared before cycle s, with its own length: bin pair t (t = 0 to M/2−1) is presented in cycle s + 8 + t (``RootGenLat`` = 8) with ``bin_valid`` high. The next ``start`` may come in cycle s + M/2 at the earliest, which gives back-to-back streams with no idle cycle, also when the root or the length changes. A preparation requested in the first cycles of a stream is complete long before the stream ends, even for M = 256 (128 cycles), so a change of root never delays the next item. A ``start`` before any preparation since reset streams u = 0 parameters (every bin equal to (32767, 0) in the band) and is a usage error flagged by the checker.
 
 Preparation
 ~~~~~~~~~~~
 
-All arithmetic of the preparation is exact integer arithmetic on values below 2·NZC. A modular product x·y mod m is formed by one multiplier bit per cycle, most significant first, from an 11-bit multiplier: the running value r becomes 2r + x·bit and is brought below m by subtracting m or 2m. One product takes 13 cycles including its start and completion.
+All arithmetic of the preparation is exact integer arithmetic on values below 2·NZC, with additions, subtractions and shifts only. Halving modulo the odd NZC maps an even x to x/2 and an odd x to (x + NZC)/2.
 
-1. The inverse is u⁻¹ = u^(NZC−2) mod NZC, by square and multiply over the ten bits of NZC−2 (837 or 137), most significant first, starting from 1. This takes 10 squarings and 5 (long) or 3 (short) multiplications by u.
-2. a = u·(u⁻¹)² mod 2·NZC is formed as (u⁻¹·u⁻¹ mod 2·NZC)·u mod 2·NZC, and b = u⁻¹·u mod 2·NZC.
-3. The phase and its first difference at the centre subcarrier k₀ = (NZC−1)/2 are φ₀ = (((a·k₀ mod 2·NZC) + b) mod 2·NZC)·k₀ mod 2·NZC and d₀ = (a·NZC + b) mod 2·NZC, where a·NZC mod 2·NZC is NZC for odd a and 0 for even a. 2a mod 2·NZC and (a + b) mod 2·NZC are kept for the recursion.
+1. The inverse u⁻¹ mod NZC is found by the binary extended Euclidean algorithm. Registers l, r, c_l and c_r start at u, NZC, 1 and 0, and keep l ≡ c_l·u and r ≡ c_r·u (mod NZC). Each cycle makes one step: if l is even, l and c_l are halved; otherwise, if r is even, r and c_r are halved; otherwise the larger of l and r is reduced by the smaller, and its coefficient by the other coefficient modulo NZC. The search ends when l or r equals 1, whose coefficient is u⁻¹. It takes at most 22 steps for any 10-bit u. A u that shares a factor with NZC (0 or a multiple of NZC) ends the search when l reaches 0 and gives meaningless parameters.
+2. a = u·(u⁻¹)² mod 2·NZC and b = u·u⁻¹ mod 2·NZC need no product. Modulo NZC, a is u⁻¹ and b is 1, and both have the parity of u·u⁻¹, so a is u⁻¹ or u⁻¹ + NZC and b is 1 or NZC + 1, whichever has that parity.
+3. The phase at the centre subcarrier k₀ = (NZC−1)/2 is φ₀ = (a·k₀² + b·k₀) mod 2·NZC. Because 2·k₀ ≡ −1 (mod NZC), φ₀ ≡ (u⁻¹ − 2)/4 (mod NZC), which is formed by two modular halvings, and because k₀ is odd for both lengths, φ₀ has the parity of a + b. φ₀ is the residue below NZC or that residue plus NZC, whichever has that parity. The first difference is d₀ = (a·NZC + b) mod 2·NZC, where a·NZC mod 2·NZC is NZC for odd a and 0 for even a. 2a mod 2·NZC and (a + b) mod 2·NZC are kept for the recursion.
 
-The preparation is 20 products for the long length and 18 for the short one, so ``prep_ready`` rises 262 (long) or 236 (short) cycles after the transfer.
+The search runs from the cycle after the transfer and needs one more cycle to see its end. The residues of step 2, the halvings of step 3 and the final sums take one cycle each, so ``prep_ready`` rises n + 5 cycles after the transfer for a search of n steps, at most 27 cycles.
 
 Streaming
 ~~~~~~~~~
@@ -85,3 +85,8 @@ The phase is looked up on a grid of 4·NZC steps per turn, so that cosine and si
 The fold reproduces round(32767·cos(πφ/NZC)) and round(32767·sin(πφ/NZC)) for every φ of both lengths. The generator script checks this identity before it writes the table, so the output is exactly G[k] of the datapath section. The tables (840 and 140 entries of 15 bits) are the module ``ykp_rootgen_sine``, generated by ``scripts/gen_root_tables.py``. Each lane looks up sine and cosine in its own copies.
 
 The lane pipeline is: start delay of 3 cycles, recursion state, grid positions, quadrant fold, table, sign and zeroing, which places pair t at s + 8 + t.
+
+Checks
+~~~~~~
+
+The checker ``ykp_rootgen_chk`` asserts that ``prep_valid`` and its payload are held until ``prep_ready``, that ``prep_ready`` is low in reset, that every preparation ends within 27 cycles of its transfer, that no ``start`` comes before the first preparation or before the previous stream has started its last pair, and that ``bin_valid`` is high in exactly the cycles of a stream.

@@ -121,14 +121,37 @@ Intake and sequence numbers
 
 Records from the detector and the host are registered and reach the cell's intake one cycle later. A cell takes up to two records per cycle. When the detector and the host deliver records for one cell in the same cycle, the detector's record takes the lower sequence number. Every record that reaches the intake takes the cell's next 16-bit sequence number, whether it is kept or dropped.
 
-``rec.host_ready`` is high out of reset when the host register is empty and no drop pulse is owed. It is therefore low for at least the cycle after each accepted host record.
+``rec.host_ready`` is high out of reset when the host register is empty, no drop pulse is owed and neither cell's intake stage holds two records. It is therefore low for at least the cycle after each accepted host record.
 
 Report queues and the ring full test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each cell has a queue of eight records. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet answered by a write response. With ``used`` = (records kept since reset) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and sets the overflow flag of the cell's next kept record.
+Each cell has a queue of 66 records, enough for a root with 64 detections, its summary and one error record. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet answered by a write response. With ``used`` = (records kept since reset) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and sets the overflow flag of the cell's next kept record.
 
-Word 0 of a record is built at the intake: type in [7:0], overflow in [8], cell in [9], sequence in [31:16], subframe in [47:32] and tag in [55:48]. Words 1 to 3 are ``payload[0]`` to ``payload[2]`` of the record.
+The queue is built from three parts, in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - part
+     - records
+     - role
+   * - intake stage
+     - 2
+     - registers that take up to two kept records per cycle and pass one per cycle to the memory
+   * - queue memory
+     - 64
+     - ``ykp_ram_2p`` of 64 words of 219 bits
+   * - output buffer
+     - 2
+     - registers fed by reads of the memory, whose head is the record offered to the writer
+
+The queue is full when it holds 66 records, counting records in the stage, in the memory, in the output buffer and read from the memory but not yet arrived. The memory is read whenever it holds a record and the output buffer, with the reads in flight, has room. When the memory holds 64 records and is not read, the output buffer is full, so a queue of 66 never overflows the memory. The host waits while a stage holds two records, so a stage never needs a third. A kept record reaches the head of an empty queue five cycles after it reaches the intake.
+
+A memory word holds only the bits that some record type uses: the type in 2 bits (types 1 to 3), the overflow flag, the sequence number, subframe and tag, bits [47:0] of word 1 and all of words 2 and 3. The cell number is added when the record is written. Word 1 bits [63:48] are written as zero.
+
+Word 0 of a written record holds the type in [7:0], overflow in [8], cell in [9], sequence in [31:16], subframe in [47:32] and tag in [55:48], with the sequence number and overflow flag fixed at the intake. Words 1 to 3 are ``payload[0]`` to ``payload[2]`` of the record.
 
 AXI writes
 ~~~~~~~~~~
@@ -143,7 +166,7 @@ Responses of a cell arrive in order (the AXI ID is the cell). Each response adva
 Checkers and proofs
 -------------------
 
-``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, the deficit bound, the report queue bound, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
+``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, the deficit bound, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
 
 .. list-table::
    :header-rows: 1
@@ -157,7 +180,7 @@ Checkers and proofs
      - for any eligibility, item size and weight sequence, each cell's credit stays between 0 and the quantum it last received plus 3, never above 63, a cell that is not eligible in a decision cycle holds no credit afterwards, only an eligible cell is granted, and an eligible cell waits at most 65 decision cycles
    * - ``ykp_rpt_seq.sby``, task ``bmc``
      - bounded, 20 cycles from reset
-     - with a queue of two records and two outstanding writes per cell, a ring of four records and any AXI timing, every record written carries the sequence number of its production order, records of a cell are written in production order without repetition, the overflow flag is set exactly when records are missing before the written one, every record produced is answered or dropped once the cell is idle, and ``RRING_WR`` counts the responses
+     - with a queue memory of two records (a queue of four) and two outstanding writes per cell, a ring of four records and any AXI timing, every record written carries the sequence number of its production order, records of a cell are written in production order without repetition, the overflow flag is set exactly when records are missing before the written one, every record produced is answered or dropped once the cell is idle, ``RRING_WR`` counts the responses, and the queue, its stage and its memory stay within their sizes
    * - ``ykp_rpt_seq.sby``, task ``cover``
-     - reachability, 24 cycles
-     - a written record with the overflow flag, a record refused by the ring full test, an error response, and detector and host records for one cell in one cycle are reachable
+     - reachability, 32 cycles
+     - a written record with the overflow flag, a record refused by the ring full test, an error response, detector and host records for one cell in one cycle, and a full queue are reachable

@@ -16,7 +16,8 @@ module ykp_rpt_seq
     input logic [1:0] axi_bresp
 );
 
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueRamDepth = 2;
+  localparam int unsigned QueueDepth = QueueRamDepth + 2;
   localparam int unsigned MaxOutstanding = 2;
   localparam int unsigned RingLog2 = 2;
   localparam int unsigned BeatW = $clog2(RecordBeats);
@@ -43,7 +44,7 @@ module ykp_rpt_seq
   logic axi_bready;
 
   ykp_rpt #(
-      .QueueDepth    (QueueDepth),
+      .QueueRamDepth (QueueRamDepth),
       .MaxOutstanding(MaxOutstanding)
   ) u_rpt (
       .clk        (clk),
@@ -210,6 +211,7 @@ module ykp_rpt_seq
       cp_ring_full :
       cover (u_rpt.g_cell[0].u_cell.first_valid && !u_rpt.g_cell[0].u_cell.ring_room_one);
       cp_error_response : cover (b_take && axi_bresp != 2'b00);
+      cp_queue_full : cover (32'(u_rpt.g_cell[0].u_cell.count_q) == 32'(QueueDepth));
     end
   end
 
@@ -222,6 +224,9 @@ module ykp_rpt_seq
         end
         ap_wr_index : assert (ctl.wr_index[c] == answered_q[c]);
         ap_accounted : assert (produced_q[c] - answered_q[c] - drops_q[c] <= SeqW'(InFlightMax));
+        ap_stage_bound : assert (u_rpt.g_cell[c].u_cell.stage_level_q <= 2'd2);
+        ap_ram_bound : assert (32'(u_rpt.g_cell[c].u_cell.ram_level_q) <= 32'(QueueRamDepth));
+        ap_queue_bound : assert (32'(u_rpt.g_cell[c].u_cell.count_q) <= 32'(QueueDepth));
       end
     end
   end

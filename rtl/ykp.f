@@ -60,7 +60,6 @@ ykp_ram_2p.sv
 ykp_regs.sv
 ykp_rootgen.sv
 ykp_rootgen_lane.sv
-ykp_rootgen_modmul.sv
 ykp_rootgen_prep.sv
 ykp_rootgen_sine.sv
 ykp_rpt.sv

@@ -16,114 +16,56 @@ module ykp_rootgen_prep
     output logic [PhaseModW-1:0] ready_a_plus_b
 );
 
-  localparam int unsigned ExpBits = NzcW;
-  localparam logic [PhaseModW-1:0] One = PhaseModW'(1);
+  localparam int unsigned ValueW = NzcW;
+  localparam logic [ValueW-1:0] One = ValueW'(1);
+  localparam logic [ValueW-1:0] Two = ValueW'(2);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     PrepIdle,
-    PrepSquare,
-    PrepTimesRoot,
-    PrepInvSquare,
-    PrepA,
-    PrepB,
-    PrepCentreA,
-    PrepCentrePhase,
+    PrepInverse,
+    PrepResidue,
+    PrepQuarter,
     PrepCommit
   } prep_state_e;
 
   prep_state_e state_q;
   logic short_q;
-  logic [PhaseModW-1:0] root_q;
-  logic [PhaseModW-1:0] inverse_q;
-  logic [PhaseModW-1:0] inv_square_q;
+  logic root_odd_q;
+  logic [ValueW-1:0] left_q;
+  logic [ValueW-1:0] right_q;
+  logic [ValueW-1:0] left_coef_q;
+  logic [ValueW-1:0] right_coef_q;
+  logic [ValueW-1:0] inverse_q;
   logic [PhaseModW-1:0] a_q;
   logic [PhaseModW-1:0] b_q;
-  logic [PhaseModW-1:0] centre_q;
-  logic [PhaseModW-1:0] phase_q;
-  logic [$clog2(ExpBits)-1:0] bit_q;
+  logic [ValueW-1:0] offset_q;
+  logic [ValueW-1:0] quarter_q;
 
-  logic [PhaseModW-1:0] nzc;
+  logic [ValueW-1:0] nzc;
+  logic [PhaseModW-1:0] nzc_wide;
   logic [PhaseModW-1:0] two_nzc;
-  logic [PhaseModW-1:0] half_index;
-  logic [2**$clog2(ExpBits)-1:0] exponent;
+  logic [ValueW-1:0] nzc_half_up;
 
-  logic mul_start;
-  logic [PhaseModW-1:0] mul_multiplicand;
-  logic [PhaseModW-1:0] mul_multiplier;
-  logic [PhaseModW-1:0] mul_modulus;
-  logic mul_busy;
-  logic mul_done;
-  logic [PhaseModW-1:0] mul_product;
+  assign nzc = short_q ? ValueW'(NzcShort) : ValueW'(NzcLong);
+  assign nzc_wide = {1'b0, nzc};
+  assign two_nzc = {nzc, 1'b0};
+  assign nzc_half_up = short_q ? ValueW'((NzcShort + 1) / 2) : ValueW'((NzcLong + 1) / 2);
 
-  logic [PhaseModW:0] centre_sum;
-  logic [PhaseModW:0] step_sum;
-  logic [PhaseModW:0] a_plus_b_sum;
-  logic [PhaseModW:0] two_a_sum;
-  logic exponent_bit;
-  logic last_bit;
+  // x/2 and x - y modulo the odd nzc, for residues below nzc
+  // an odd x gives (x + nzc) / 2, formed as x div 2 + (nzc + 1) / 2
+  function automatic logic [ValueW-1:0] half_mod(input logic [ValueW-1:0] value,
+                                                 input logic [ValueW-1:0] half_up);
+    return (value >> 1) + (value[0] ? half_up : '0);
+  endfunction
 
-  // per-length constants; the inverse is root^(nzc-2) mod nzc
-  assign nzc = short_q ? PhaseModW'(NzcShort) : PhaseModW'(NzcLong);
-  assign two_nzc = {nzc[PhaseModW-2:0], 1'b0};
-  assign half_index = {1'b0, nzc[PhaseModW-1:1]};
-  assign exponent = short_q ? $bits(exponent)'(NzcShort - 2) : $bits(exponent)'(NzcLong - 2);
-  assign exponent_bit = exponent[bit_q];
-  assign last_bit = (bit_q == '0);
-
-  // operand selection per step
-  always_comb begin
-    mul_multiplicand = inverse_q;
-    mul_multiplier = inverse_q;
-    mul_modulus = nzc;
-    unique case (state_q)
-      PrepTimesRoot: begin
-        mul_multiplicand = root_q;
-      end
-      PrepInvSquare: begin
-        mul_modulus = two_nzc;
-      end
-      PrepA: begin
-        mul_multiplicand = inv_square_q;
-        mul_multiplier = root_q;
-        mul_modulus = two_nzc;
-      end
-      PrepB: begin
-        mul_multiplicand = root_q;
-        mul_modulus = two_nzc;
-      end
-      PrepCentreA: begin
-        mul_multiplicand = a_q;
-        mul_multiplier = half_index;
-        mul_modulus = two_nzc;
-      end
-      PrepCentrePhase: begin
-        mul_multiplicand = centre_q;
-        mul_multiplier = half_index;
-        mul_modulus = two_nzc;
-      end
-      default: ;
-    endcase
-  end
-
-  ykp_rootgen_modmul #(
-      .ValueW(PhaseModW)
-  ) u_modmul (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(mul_start),
-      .multiplicand(mul_multiplicand),
-      .multiplier(mul_multiplier),
-      .modulus(mul_modulus),
-      .busy(mul_busy),
-      .done(mul_done),
-      .product(mul_product)
-  );
-
-  // modular sums below 2 nzc
-  assign centre_sum = {1'b0, mul_product} + {1'b0, b_q};
-  assign step_sum = (a_q[0] ? {1'b0, nzc} : '0) + {1'b0, b_q};
-  assign a_plus_b_sum = {1'b0, a_q} + {1'b0, b_q};
-  assign two_a_sum = {a_q, 1'b0};
+  function automatic logic [ValueW-1:0] sub_mod(input logic [ValueW-1:0] minuend,
+                                                input logic [ValueW-1:0] subtrahend,
+                                                input logic [ValueW-1:0] modulus);
+    logic [ValueW:0] difference;
+    difference = {1'b0, minuend} - {1'b0, subtrahend};
+    if (difference[ValueW]) difference = difference + {1'b0, modulus};
+    return difference[ValueW-1:0];
+  endfunction
 
   function automatic logic [PhaseModW-1:0] wrap(input logic [PhaseModW:0] sum,
                                                 input logic [PhaseModW-1:0] modulus);
@@ -131,71 +73,81 @@ module ykp_rootgen_prep
     return sum[PhaseModW-1:0];
   endfunction
 
+  // binary extended euclid: left = left_coef * u and right = right_coef * u, both mod nzc
+  logic left_one;
+  logic right_one;
+  logic left_zero;
+  logic inverse_found;
+  logic [ValueW-1:0] left_next;
+  logic [ValueW-1:0] right_next;
+  logic [ValueW-1:0] left_coef_next;
+  logic [ValueW-1:0] right_coef_next;
+
+  assign left_one = left_q == One;
+  assign right_one = right_q == One;
+  assign left_zero = left_q == '0;
+  // a root that shares a factor with nzc reaches zero; it is a usage error and ends the search
+  assign inverse_found = left_one || right_one || left_zero;
+
+  always_comb begin
+    left_next = left_q;
+    right_next = right_q;
+    left_coef_next = left_coef_q;
+    right_coef_next = right_coef_q;
+    if (!left_q[0]) begin
+      left_next = left_q >> 1;
+      left_coef_next = half_mod(left_coef_q, nzc_half_up);
+    end else if (!right_q[0]) begin
+      right_next = right_q >> 1;
+      right_coef_next = half_mod(right_coef_q, nzc_half_up);
+    end else if (left_q >= right_q) begin
+      left_next = left_q - right_q;
+      left_coef_next = sub_mod(left_coef_q, right_coef_q, nzc);
+    end else begin
+      right_next = right_q - left_q;
+      right_coef_next = sub_mod(right_coef_q, left_coef_q, nzc);
+    end
+  end
+
+  // residues of a, b and the centre phase
+  logic a_odd;
+  logic b_odd;
+  logic phase_odd;
+  logic [PhaseModW-1:0] phase_value;
+  logic [PhaseModW:0] step_sum;
+  logic [PhaseModW:0] two_a_sum;
+  logic [PhaseModW:0] a_plus_b_sum;
+
+  // a = u * inverse^2 and b = u * inverse mod 2 nzc: a is the inverse mod nzc and b is 1,
+  // and the parity of both is that of u * inverse
+  assign a_odd = root_odd_q && inverse_q[0];
+  assign b_odd = a_odd;
+
+  // phase at k0 = (nzc - 1) / 2 is (inverse - 2) / 4 mod nzc, with the parity of a + b
+  assign phase_odd = a_q[0] ^ b_q[0];
+  assign phase_value = {1'b0, quarter_q} + ((quarter_q[0] != phase_odd) ? nzc_wide : '0);
+
+  assign step_sum = (a_q[0] ? {1'b0, nzc_wide} : '0) + {1'b0, b_q};
+  assign two_a_sum = {a_q, 1'b0};
+  assign a_plus_b_sum = {1'b0, a_q} + {1'b0, b_q};
+
   assign req_ready = rst_n && (state_q == PrepIdle);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= PrepIdle;
-      mul_start <= 1'b0;
-      bit_q <= '0;
       short_q <= 1'b0;
     end else begin
-      mul_start <= 1'b0;
       unique case (state_q)
         PrepIdle: begin
           if (req_valid) begin
             short_q <= req_short;
-            bit_q <= ($clog2(ExpBits))'(ExpBits - 1);
-            state_q <= PrepSquare;
-            mul_start <= 1'b1;
+            state_q <= PrepInverse;
           end
         end
-        PrepSquare: begin
-          if (mul_done) begin
-            mul_start <= 1'b1;
-            if (exponent_bit) state_q <= PrepTimesRoot;
-            else if (last_bit) state_q <= PrepInvSquare;
-            else bit_q <= bit_q - 1'b1;
-          end
-        end
-        PrepTimesRoot: begin
-          if (mul_done) begin
-            mul_start <= 1'b1;
-            if (last_bit) begin
-              state_q <= PrepInvSquare;
-            end else begin
-              bit_q   <= bit_q - 1'b1;
-              state_q <= PrepSquare;
-            end
-          end
-        end
-        PrepInvSquare: begin
-          if (mul_done) begin
-            mul_start <= 1'b1;
-            state_q   <= PrepA;
-          end
-        end
-        PrepA: begin
-          if (mul_done) begin
-            mul_start <= 1'b1;
-            state_q   <= PrepB;
-          end
-        end
-        PrepB: begin
-          if (mul_done) begin
-            mul_start <= 1'b1;
-            state_q   <= PrepCentreA;
-          end
-        end
-        PrepCentreA: begin
-          if (mul_done) begin
-            mul_start <= 1'b1;
-            state_q   <= PrepCentrePhase;
-          end
-        end
-        PrepCentrePhase: begin
-          if (mul_done) state_q <= PrepCommit;
-        end
+        PrepInverse: if (inverse_found) state_q <= PrepResidue;
+        PrepResidue: state_q <= PrepQuarter;
+        PrepQuarter: state_q <= PrepCommit;
         PrepCommit: state_q <= PrepIdle;
         default: state_q <= PrepIdle;
       endcase
@@ -204,21 +156,36 @@ module ykp_rootgen_prep
 
   // datapath registers
   always_ff @(posedge clk) begin
-    if (state_q == PrepIdle && req_valid) begin
-      root_q <= PhaseModW'(req_root);
-      inverse_q <= One;
-    end
-    if (mul_done) begin
-      unique case (state_q)
-        PrepSquare, PrepTimesRoot: inverse_q <= mul_product;
-        PrepInvSquare: inv_square_q <= mul_product;
-        PrepA: a_q <= mul_product;
-        PrepB: b_q <= mul_product;
-        PrepCentreA: centre_q <= wrap(centre_sum, two_nzc);
-        PrepCentrePhase: phase_q <= mul_product;
-        default: ;
-      endcase
-    end
+    unique case (state_q)
+      PrepIdle: begin
+        if (req_valid) begin
+          root_odd_q <= req_root[0];
+          left_q <= req_root;
+          right_q <= req_short ? ValueW'(NzcShort) : ValueW'(NzcLong);
+          left_coef_q <= One;
+          right_coef_q <= '0;
+        end
+      end
+      PrepInverse: begin
+        if (inverse_found) begin
+          inverse_q <= (right_one && !left_one) ? right_coef_q : left_coef_q;
+        end else begin
+          left_q <= left_next;
+          right_q <= right_next;
+          left_coef_q <= left_coef_next;
+          right_coef_q <= right_coef_next;
+        end
+      end
+      PrepResidue: begin
+        a_q <= {1'b0, inverse_q} + ((inverse_q[0] && !a_odd) ? nzc_wide : '0);
+        b_q <= b_odd ? PhaseModW'(1) : nzc_wide + PhaseModW'(1);
+        offset_q <= (inverse_q >= Two) ? inverse_q - Two : inverse_q + nzc - Two;
+      end
+      PrepQuarter: begin
+        quarter_q <= half_mod(half_mod(offset_q, nzc_half_up), nzc_half_up);
+      end
+      default: ;
+    endcase
   end
 
   // prepared root, replaced only when a preparation completes
@@ -231,14 +198,11 @@ module ykp_rootgen_prep
       ready_a_plus_b <= '0;
     end else if (state_q == PrepCommit) begin
       ready_short <= short_q;
-      ready_phase <= phase_q;
+      ready_phase <= phase_value;
       ready_step <= wrap(step_sum, two_nzc);
       ready_two_a <= wrap(two_a_sum, two_nzc);
       ready_a_plus_b <= wrap(a_plus_b_sum, two_nzc);
     end
   end
-
-  logic unused_busy;
-  assign unused_busy = mul_busy;
 
 endmodule

@@ -1,7 +1,7 @@
 module ykp_rpt
   import ykp_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 8,
+    parameter int unsigned QueueRamDepth  = 64,
     parameter int unsigned MaxOutstanding = 4
 ) (
     input logic clk,
@@ -31,6 +31,7 @@ module ykp_rpt
 );
 
   localparam int unsigned BeatW = $clog2(RecordBeats);
+  localparam int unsigned QueueOutDepth = 2;
   localparam logic [1:0] RespOkay = 2'b00;
 
   // intake registers
@@ -42,9 +43,10 @@ module ykp_rpt
   cell_t host_cell_q;
   record_t host_rec_q;
   logic [NumCells-1:0] drop_busy;
+  logic [NumCells-1:0] stage_busy;
 
   // a second drop in one cycle is pulsed a cycle late, so host records wait while one is owed
-  assign rec.host_ready = rst_n && enable_q && !host_valid_q && drop_busy == '0;
+  assign rec.host_ready = rst_n && enable_q && !host_valid_q && drop_busy == '0 && stage_busy == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,7 +91,8 @@ module ykp_rpt
 
     ykp_rpt_cell #(
         .Cell          (cell_t'(c)),
-        .Depth         (QueueDepth),
+        .RamDepth      (QueueRamDepth),
+        .OutDepth      (QueueOutDepth),
         .MaxOutstanding(MaxOutstanding)
     ) u_cell (
         .clk       (clk),
@@ -110,7 +113,8 @@ module ykp_rpt
         .dropped   (ctl.dropped[c]),
         .axi_error (ctl.axi_error[c]),
         .pending   (ctl.wr_pending[c]),
-        .drop_busy (drop_busy[c])
+        .drop_busy (drop_busy[c]),
+        .stage_busy(stage_busy[c])
     );
   end
 

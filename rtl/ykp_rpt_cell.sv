@@ -2,7 +2,8 @@ module ykp_rpt_cell
   import ykp_pkg::*;
 #(
     parameter cell_t Cell = '0,
-    parameter int unsigned Depth = 8,
+    parameter int unsigned RamDepth = 64,
+    parameter int unsigned OutDepth = 2,
     parameter int unsigned MaxOutstanding = 4
 ) (
     input logic clk,
@@ -32,11 +33,20 @@ module ykp_rpt_cell
     output logic dropped,
     output logic axi_error,
     output logic pending,
-    output logic drop_busy
+    output logic drop_busy,
+    output logic stage_busy
 );
 
-  localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned LevelW = PtrW + 1;
+  localparam int unsigned Depth = RamDepth + OutDepth;
+  localparam int unsigned LevelW = $clog2(Depth + 1);
+  localparam int unsigned RamPtrW = $clog2(RamDepth);
+  localparam int unsigned RamLevelW = RamPtrW + 1;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned OutLevelW = OutPtrW + 1;
+  localparam int unsigned StageDepth = 2;
+  localparam int unsigned StageLevelW = $clog2(StageDepth + 1);
+  localparam int unsigned TypeW = 2;
+  localparam int unsigned Word1W = 48;
   localparam int unsigned IndexBitsW = RingLog2Max;
   localparam int unsigned RecordShift = $clog2(RecordBytes);
   localparam int unsigned BaseW = AxiAddrW - RecordShift;
@@ -56,10 +66,7 @@ module ykp_rpt_cell
   assign ring_room_one = (ring_used & ~ring_mask) == '0;
   assign ring_room_two = ring_room_one && (ring_used & ring_mask) != ring_mask;
 
-  // queue
-  logic [Depth-1:0][RecordBeats-1:0][AxiDataW-1:0] queue_q;
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] rd_ptr_q;
+  // queue level, counting every kept record not yet taken by the writer
   logic [LevelW-1:0] count_q;
   logic queue_room_one;
   logic queue_room_two;
@@ -78,8 +85,23 @@ module ykp_rpt_cell
   logic [1:0] accept_count;
   logic overflow_q;
   logic [SeqW-1:0] seq_q;
-  logic [RecordBeats-1:0][AxiDataW-1:0] first_beats;
-  logic [RecordBeats-1:0][AxiDataW-1:0] second_beats;
+
+  // stored form of a record: word 0 fields, word 1 bits [47:0], words 2 and 3
+  typedef struct packed {
+    logic [TypeW-1:0] rec_type;
+    logic overflow;
+    logic [SeqW-1:0] seq;
+    subframe_t subframe;
+    logic [TagW-1:0] tag;
+    logic [Word1W-1:0] word1;
+    logic [AxiDataW-1:0] word2;
+    logic [AxiDataW-1:0] word3;
+  } stored_t;
+
+  localparam int unsigned StoredW = $bits(stored_t);
+
+  stored_t first_stored;
+  stored_t second_stored;
 
   assign first_valid = in_valid != '0;
   assign second_valid = in_valid == '1;
@@ -105,37 +127,128 @@ module ykp_rpt_cell
     return word;
   endfunction
 
-  assign first_beats = {
-    first_rec.payload,
-    word_zero(first_rec.rec_type, first_rec.tag, first_rec.subframe, overflow_q, seq_q)
-  };
-  assign second_beats = {
-    second_rec.payload,
-    word_zero(second_rec.rec_type, second_rec.tag, second_rec.subframe, 1'b0, seq_q + SeqW'(1))
-  };
+  function automatic stored_t store(record_t rec, logic overflow, logic [SeqW-1:0] number);
+    stored_t stored;
+    stored.rec_type = rec.rec_type[TypeW-1:0];
+    stored.overflow = overflow;
+    stored.seq = number;
+    stored.subframe = rec.subframe;
+    stored.tag = rec.tag;
+    stored.word1 = rec.payload[0][Word1W-1:0];
+    stored.word2 = rec.payload[1];
+    stored.word3 = rec.payload[2];
+    return stored;
+  endfunction
+
+  assign first_stored  = store(first_rec, overflow_q, seq_q);
+  assign second_stored = store(second_rec, 1'b0, seq_q + SeqW'(1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seq_q <= '0;
       overflow_q <= 1'b0;
       accept_index_q <= '0;
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
       count_q <= '0;
     end else begin
       seq_q <= seq_q + SeqW'(first_valid) + SeqW'(second_valid);
       if (drop_count != '0) overflow_q <= 1'b1;
       else if (accept_first) overflow_q <= 1'b0;
       accept_index_q <= accept_index_q + RingIdxW'(accept_count);
-      wr_ptr_q <= wr_ptr_q + PtrW'(accept_count);
-      if (pop) rd_ptr_q <= rd_ptr_q + PtrW'(1);
       count_q <= count_q + LevelW'(accept_count) - LevelW'(pop);
     end
   end
 
+  // intake stage: up to two records in, one per cycle on to the memory
+  stored_t [StageDepth-1:0] stage_q;
+  logic [StageLevelW-1:0] stage_level_q;
+  logic [StageLevelW-1:0] stage_kept;
+  logic ram_write;
+
+  assign ram_write  = stage_level_q != '0;
+  assign stage_kept = stage_level_q - StageLevelW'(ram_write);
+  // the host waits while a stage holds two records, so a stage never needs a third entry
+  assign stage_busy = stage_level_q > StageLevelW'(1);
+
   always_ff @(posedge clk) begin
-    if (accept_first) queue_q[wr_ptr_q] <= first_beats;
-    if (accept_second) queue_q[wr_ptr_q+PtrW'(1)] <= second_beats;
+    if (!rst_n) stage_level_q <= '0;
+    else stage_level_q <= stage_kept + StageLevelW'(accept_count);
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_write) stage_q[0] <= stage_q[1];
+    if (stage_kept == '0) begin
+      if (accept_first) stage_q[0] <= first_stored;
+      if (accept_second) stage_q[1] <= second_stored;
+    end else if (accept_first) begin
+      stage_q[1] <= first_stored;
+    end
+  end
+
+  // queue memory
+  logic [RamPtrW-1:0] ram_wr_ptr_q;
+  logic [RamPtrW-1:0] ram_rd_ptr_q;
+  logic [RamLevelW-1:0] ram_level_q;
+  logic ram_read;
+  logic [StoredW-1:0] ram_rdata;
+
+  ykp_ram_2p #(
+      .Depth(RamDepth),
+      .Width(StoredW)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (ram_write),
+      .wr_addr(ram_wr_ptr_q),
+      .wr_data(stage_q[0]),
+      .rd_en  (ram_read),
+      .rd_addr(ram_rd_ptr_q),
+      .rd_data(ram_rdata)
+  );
+
+  // reads run ahead into the output buffer, counting the two read cycles as taken entries
+  logic [1:0] read_pipe_q;
+  logic [OutLevelW-1:0] out_level_q;
+  logic [OutLevelW:0] out_claimed;
+
+  assign out_claimed = {1'b0, out_level_q} + (OutLevelW + 1)'(read_pipe_q[0]) +
+      (OutLevelW + 1)'(read_pipe_q[1]);
+  assign ram_read = ram_level_q != '0 && out_claimed < (OutLevelW + 1)'(OutDepth);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_wr_ptr_q <= '0;
+      ram_rd_ptr_q <= '0;
+      ram_level_q  <= '0;
+      read_pipe_q  <= '0;
+    end else begin
+      if (ram_write) ram_wr_ptr_q <= ram_wr_ptr_q + RamPtrW'(1);
+      if (ram_read) ram_rd_ptr_q <= ram_rd_ptr_q + RamPtrW'(1);
+      ram_level_q <= ram_level_q + RamLevelW'(ram_write) - RamLevelW'(ram_read);
+      read_pipe_q <= {read_pipe_q[0], ram_read};
+    end
+  end
+
+  // output buffer
+  stored_t [OutDepth-1:0] out_q;
+  logic [OutPtrW-1:0] out_wr_ptr_q;
+  logic [OutPtrW-1:0] out_rd_ptr_q;
+  logic out_push;
+
+  assign out_push = read_pipe_q[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_wr_ptr_q <= '0;
+      out_rd_ptr_q <= '0;
+      out_level_q  <= '0;
+    end else begin
+      if (out_push) out_wr_ptr_q <= out_wr_ptr_q + OutPtrW'(1);
+      if (pop) out_rd_ptr_q <= out_rd_ptr_q + OutPtrW'(1);
+      out_level_q <= out_level_q + OutLevelW'(out_push) - OutLevelW'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) out_q[out_wr_ptr_q] <= ram_rdata;
   end
 
   // drop pulses, at most one behind
@@ -159,11 +272,18 @@ module ykp_rpt_cell
   logic [RingIdxW-1:0] outstanding;
   logic [AxiAddrW-1:0] next_addr_q;
   logic [RingIdxW-1:0] wr_index_q;
+  stored_t head;
 
   assign outstanding = issue_index_q - wr_index_q;
-  assign head_valid  = count_q != '0 && outstanding < RingIdxW'(MaxOutstanding);
-  assign head_beats  = queue_q[rd_ptr_q];
-  assign head_addr   = next_addr_q;
+  assign head = out_q[out_rd_ptr_q];
+  assign head_valid = out_level_q != '0 && outstanding < RingIdxW'(MaxOutstanding);
+  assign head_beats = {
+    head.word3,
+    head.word2,
+    AxiDataW'(head.word1),
+    word_zero(rec_type_e'(8'(head.rec_type)), head.tag, head.subframe, head.overflow, head.seq)
+  };
+  assign head_addr = next_addr_q;
 
   logic [IndexBitsW-1:0] ring_offset;
   assign ring_offset = issue_index_q[IndexBitsW-1:0] & ring_mask[IndexBitsW-1:0];
@@ -190,7 +310,15 @@ module ykp_rpt_cell
   assign wr_index = wr_index_q;
   assign pending  = in_valid != '0 || accept_index_q != wr_index_q || drop_pend_q;
 
-  logic unused_base;
-  assign unused_base = ^{ring_base[RecordShift-1:0], ring_mask[RingIdxW-1:IndexBitsW]};
+  // record bits that no record type uses are not stored
+  logic unused_bits;
+  assign unused_bits = ^{
+    ring_base[RecordShift-1:0],
+    ring_mask[RingIdxW-1:IndexBitsW],
+    first_rec.rec_type[7:TypeW],
+    first_rec.payload[0][AxiDataW-1:Word1W],
+    second_rec.rec_type[7:TypeW],
+    second_rec.payload[0][AxiDataW-1:Word1W]
+  };
 
 endmodule

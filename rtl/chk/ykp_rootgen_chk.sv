@@ -6,7 +6,7 @@ module ykp_rootgen_chk
     ykp_root_if.gen root
 );
 
-  localparam int unsigned PrepLimit = 300;
+  localparam int unsigned PrepLimit = 28;
   localparam int unsigned CheckCountW = 10;
 
   // preparation tracking

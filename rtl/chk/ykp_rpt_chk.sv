@@ -1,7 +1,9 @@
 module ykp_rpt_chk
   import ykp_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 8,
+    parameter int unsigned QueueRamDepth = 64,
+    parameter int unsigned QueueOutDepth = 2,
+    parameter int unsigned QueueDepth = QueueRamDepth + QueueOutDepth,
     parameter int unsigned MaxOutstanding = 4
 ) (
     input logic clk,
@@ -33,8 +35,13 @@ module ykp_rpt_chk
     input logic axi_bvalid,
     input logic axi_bready,
 
-    input logic [NumCells-1:0][$clog2(QueueDepth):0] queue_count,
+    input logic [NumCells-1:0][$clog2(QueueDepth+1)-1:0] queue_count,
     input logic [NumCells-1:0][1:0] drop_total,
+    input logic [NumCells-1:0][1:0] stage_level,
+    input logic [NumCells-1:0][$clog2(QueueRamDepth):0] ram_level,
+    input logic [NumCells-1:0][$clog2(QueueOutDepth):0] out_level,
+    input logic [NumCells-1:0] ram_read,
+    input logic [NumCells-1:0][1:0] read_pipe,
     input logic [NumCells-1:0][1:0] intake_valid,
     input logic [NumCells-1:0][SeqW-1:0] intake_seq
 );
@@ -192,9 +199,31 @@ module ykp_rpt_chk
     assert property (@(posedge clk) disable iff (!rst_n) !(written[c] && axi_error[c]));
 
     ap_queue_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_count[c] <= ($clog2(
-        QueueDepth
-    ) + 1)'(QueueDepth));
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count[c] <= $clog2(
+        QueueDepth + 1
+    )'(QueueDepth));
+
+    // the stage, memory and output buffer together hold the queue
+    ap_stage_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_level[c] <= 2'd2);
+
+    ap_ram_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) ram_level[c] <= ($clog2(
+        QueueRamDepth
+    ) + 1)'(QueueRamDepth));
+
+    ap_out_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) out_level[c] <= ($clog2(
+        QueueOutDepth
+    ) + 1)'(QueueOutDepth));
+
+    ap_ram_read :
+    assert property (@(posedge clk) disable iff (!rst_n) ram_read[c] |-> ram_level[c] != '0);
+
+    ap_queue_parts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(queue_count[c]) == 32'(stage_level[c]) + 32'(ram_level[c]) + 32'(out_level[c])
+        + 32'(read_pipe[c][0]) + 32'(read_pipe[c][1]));
 
     ap_drop_owed :
     assert property (@(posedge clk) disable iff (!rst_n) drop_total[c] <= 2'd2);
@@ -206,7 +235,8 @@ module ykp_rpt_chk
 endmodule
 
 bind ykp_rpt ykp_rpt_chk #(
-    .QueueDepth    (QueueDepth),
+    .QueueRamDepth (QueueRamDepth),
+    .QueueOutDepth (QueueOutDepth),
     .MaxOutstanding(MaxOutstanding)
 ) u_chk (
     .clk         (clk),
@@ -236,6 +266,11 @@ bind ykp_rpt ykp_rpt_chk #(
     .axi_bready  (axi_bready),
     .queue_count ({g_cell[1].u_cell.count_q, g_cell[0].u_cell.count_q}),
     .drop_total  ({g_cell[1].u_cell.drop_total, g_cell[0].u_cell.drop_total}),
+    .stage_level ({g_cell[1].u_cell.stage_level_q, g_cell[0].u_cell.stage_level_q}),
+    .ram_level   ({g_cell[1].u_cell.ram_level_q, g_cell[0].u_cell.ram_level_q}),
+    .out_level   ({g_cell[1].u_cell.out_level_q, g_cell[0].u_cell.out_level_q}),
+    .ram_read    ({g_cell[1].u_cell.ram_read, g_cell[0].u_cell.ram_read}),
+    .read_pipe   ({g_cell[1].u_cell.read_pipe_q, g_cell[0].u_cell.read_pipe_q}),
     .intake_valid({g_cell[1].in_valid, g_cell[0].in_valid}),
     .intake_seq  ({g_cell[1].u_cell.seq_q, g_cell[0].u_cell.seq_q})
 );

@@ -202,7 +202,9 @@ module ykp_rootgen_tb;
           fork
             stream_start(i, stream);
             begin
-              @(posedge clk);
+              // an early preparation must still be running when the last stream starts
+              if (item_early[i]) wait_cycles(pairs - 3);
+              else @(posedge clk);
               prepare(i + 1);
               prep_done = cycle;
             end
