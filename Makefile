@@ -32,7 +32,9 @@ elab:
 RESULTS := $(BUILD)/results
 JOBS ?= $(shell nproc)
 UNIT_TESTS := rootgen fft_core ifft2 decim
-TOP_TESTS := regs desc_err axi_err abort long_one_root short_one_root
+TOP_TESTS := regs desc_err axi_err abort irq long_one_root short_one_root long_two_ues long_straddle \
+	long_ncs0_two_reps two_cells long_desc_errors long_antenna_levels long_three_occasions \
+	ring_full queue_full err_desc err_axi err_lanes err_stall err_sparse err_reset err_overlap
 TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
 ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%)
@@ -66,6 +68,12 @@ $(RESULTS)/reset_%.run:
 $(RESULTS)/vl_%.run:
 	$(call record,vl_$*,$(PYTHON) dv/run_case.py $* --seed 2)
 
+# mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
+MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
+
+mutants:
+	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+
 # synth: full-size synthesis and timing estimate at the slow corner
 synth:
 	@mkdir -p $(BUILD)/synth
@@ -74,3 +82,18 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# coverage: line and branch coverage of the RTL and the test plan's cover points, every test of the
+# lists above rerun under Verilator with the same seeds and plusargs
+COVERAGE_TESTS = $(foreach t,$(TOP_TESTS),--top "top_$(t)=$(t) --seed $(SEED)") \
+	$(foreach t,$(TOP_RESET_TESTS),--top "reset_$(t)=$(t) --seed 3 --tag _reset --plusarg +reset_after=161700") \
+	$(foreach t,$(VERILATOR_TESTS),--top "vl_$(t)=$(t) --seed 2")
+
+.PHONY: coverage formal
+
+coverage:
+	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS)
+
+# formal: the SymbiYosys harnesses, work folders under build/formal
+formal:
+	$(PYTHON) dv/formal.py formal/ykp_sched_deficit.sby formal/ykp_rpt_seq.sby

@@ -3,14 +3,17 @@
 
 python3 dv/run_case.py TEST [--seed N] [--sim-cmd CMD] [--plusarg +WORD ...]
 
-TEST is a case name in dv/tests/cases (without .json) or one of the directed
-tests regs, desc_err, axi_err and abort. Without --sim-cmd the testbench is built and run with
+TEST is a case name in dv/tests/cases (without .json), one of the directed
+tests regs, desc_err, axi_err, abort and irq, or a test of CASE_TESTS, which plays
+its case with checks of its own. Without --sim-cmd the testbench is built and run with
 Verilator; with it, CMD is the simulator command line (file list, top and seed
 included) to which the test's plusargs are appended.
 """
 
 import argparse
 import fcntl
+import hashlib
+import json
 import os
 import re
 import shlex
@@ -18,7 +21,11 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-DIRECTED = ("regs", "desc_err", "axi_err", "abort")
+DIRECTED = ("regs", "desc_err", "axi_err", "abort", "irq")
+# tests of rings, errors and resets that play a case with checks of their own
+CASE_TESTS = {"ring_full": "err_ring", "queue_full": "err_queue", "err_desc": "err_desc", "err_axi": "err_axi",
+              "err_lanes": "err_streams", "err_stall": "err_streams", "err_sparse": "err_sparse",
+              "err_reset": "err_reset", "err_overlap": "err_overlap"}
 SUBFRAME_SAMPLES = 30720
 CLOSING = re.compile(r"^(\d+) passed, (\d+) failed\s*$")
 
@@ -46,7 +53,8 @@ def last_beats(case_path):
     for cell in case["cells"]:
         for desc in cell["descriptors"]:
             seq = ykp_common.SEQ.get(desc["ratio"])
-            if seq is None:
+            # an invalid descriptor has no occasion, so it gives no last beat
+            if seq is None or not ykp_common.descriptor_valid(desc):
                 continue
             last = (desc["start_subframe"] * SUBFRAME_SAMPLES + desc["sample_offset"] + desc["cp_length"]
                     + desc["repetitions"] * seq["n"] - 1)
@@ -55,11 +63,148 @@ def last_beats(case_path):
     return lines
 
 
+def load_json(path):
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def generation_stamp(case_path):
+    """Inputs of a generated run folder: the case, the generator and model, and this script."""
+    parts = [open(case_path).read()]
+    model_dir = os.path.join(ROOT, "dv", "model")
+    for name in sorted(os.listdir(model_dir)):
+        if name.endswith(".py"):
+            parts.append(f"{name} {os.path.getmtime(os.path.join(model_dir, name))}")
+    parts.append(str(os.path.getmtime(os.path.abspath(__file__))))
+    return hashlib.sha256("\n".join(parts).encode()).hexdigest()
+
+
+def relaxed_lines(case_path, outdir, perf):
+    """PERF RELAX and NOISE lines: occasions whose records depend on timing, with per-root model figures."""
+    sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+    import ykp_common
+    import ykp_model
+
+    case = ykp_common.load_case(case_path)
+    cells = {cell["cell"]: cell for cell in case["cells"]}
+    streams = None
+    lines = []
+    for entry in perf.get("relaxed", []):
+        cell = cells[entry["cell"]]
+        chosen = entry.get("descriptors", "all")
+        indices = range(len(cell["descriptors"])) if chosen == "all" else chosen
+        statuses = entry.get("statuses", [ykp_common.STATUS_EXPIRED])
+        status_mask = sum(1 << status for status in statuses)
+        absent = 1 if entry.get("may_be_absent", False) else 0
+        for index in indices:
+            desc = cell["descriptors"][index]
+            roots = desc.get("root_count", len(desc["roots"]))
+            if streams is None:
+                streams = ykp_common.read_lanes(outdir)
+            trace = []
+            ykp_model.process_occasion(streams, cell["cell"], desc, cell["regs"], trace)
+            exponent = trace[0]["e_max"] if trace else 0
+            subframe = desc["start_subframe"] & 0xFFFF
+            lines.append(f"PERF RELAX {cell['cell']} {subframe} {desc['tag']} {absent} {status_mask:x} {roots} "
+                         f"{exponent & 0x3F}")
+            for position, root in enumerate(trace):
+                lines.append(f"PERF NOISE {cell['cell']} {subframe} {desc['tag']} {position} {root['noise']}")
+    return lines
+
+
+def perf_run_lines(case_path, outdir, perf):
+    """Run settings of the throughput, isolation and scheduling cases."""
+    sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+    import ykp_common
+
+    lines = ["# throughput, isolation and scheduling settings from the case", "PERF TRACK"]
+    latency_cells = perf.get("latency_cells")
+    for line in last_beats(case_path):
+        if latency_cells is None or int(line.split()[1]) in latency_cells:
+            lines.append(line)
+    for cell in (latency_cells if latency_cells is not None else [0, 1]):
+        lines.append(f"PERF LATENCY {int(cell)}")
+    if "latency_bound" in perf:
+        lines.append(f"LATENCY_BOUND {int(perf['latency_bound'])}")
+    if "gaps" in perf:
+        lines.append(f"PERF GAPS {int(perf['gaps'].get('grace', 16))} {1 if perf['gaps'].get('buffer_waits') else 0}")
+    for cell, limit in perf.get("share", {}).items():
+        lines.append(f"PERF SHARE {int(cell)} {float(limit)}")
+    for cell, values in perf.get("regs", {}).items():
+        for name, value in values.items():
+            lines.append(f"PERF REG {int(cell)} {ykp_common.REG[name]:x} {int(value)}")
+    for cell in perf.get("third_ready", []):
+        lines.append(f"PERF THIRD {int(cell)}")
+    for cell in perf.get("budget", []):
+        lines.append(f"PERF BUDGET {int(cell)}")
+    for cell, bound in perf.get("abort", {}).items():
+        lines.append(f"PERF ABORT {int(cell)} {int(bound)}")
+    lines.extend(relaxed_lines(case_path, outdir, perf))
+    return lines
+
+
+def set_initial_prod(outdir, case_path, perf):
+    """A cell may start with fewer descriptors than the case lists; the rest go to a later ring."""
+    sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+    import ykp_common
+
+    case = ykp_common.load_case(case_path)
+    apb_path = os.path.join(outdir, "apb.txt")
+    with open(apb_path) as handle:
+        lines = handle.read().splitlines()
+    for cell_text, count in perf.get("initial_prod", {}).items():
+        cell = [entry for entry in case["cells"] if entry["cell"] == int(cell_text)][0]
+        address = ykp_common.CELL_BASE[cell["cell"]] + ykp_common.REG["DRING_PROD"]
+        old = f"W {address:03x} {len(cell['descriptors']):08x}"
+        if old not in lines:
+            print(f"apb.txt has no '{old}'")
+            return False
+        lines[lines.index(old)] = f"W {address:03x} {int(count):08x}"
+    with open(apb_path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return True
+
+
+def generate_perf(case_path, outdir, perf):
+    """Generation of a case with a perf section, kept while its inputs are unchanged."""
+    stamp_path = os.path.join(outdir, "generated.stamp")
+    stamp = generation_stamp(case_path)
+    if os.path.exists(stamp_path) and open(stamp_path).read() == stamp:
+        print(f"case files in {os.path.relpath(outdir, ROOT)} are up to date")
+        return True
+    if os.path.exists(stamp_path):
+        os.remove(stamp_path)
+    code, text = run([sys.executable, os.path.join("dv", "model", "ykp_gen.py"), case_path, outdir],
+                     log=os.path.join(outdir, "gen.log"))
+    if code != 0:
+        print(text)
+        print(f"generator failed with exit code {code}")
+        return False
+    for needed in ("lane0.hex", "lane1.hex", "lane2.hex", "lane3.hex", "mem.hex", "apb.txt",
+                   "expected.txt", "run.txt"):
+        if not os.path.exists(os.path.join(outdir, needed)):
+            print(f"generator wrote no {needed}")
+            return False
+    if not set_initial_prod(outdir, case_path, perf):
+        return False
+    run_path = os.path.join(outdir, "run.txt")
+    with open(run_path) as handle:
+        base = [line for line in handle.read().splitlines() if not line.startswith("LASTBEAT")]
+    with open(run_path, "w") as handle:
+        handle.write("\n".join(base + perf_run_lines(case_path, outdir, perf)) + "\n")
+    with open(stamp_path, "w") as handle:
+        handle.write(stamp)
+    return True
+
+
 def generate(name, outdir):
     case_path = os.path.join(ROOT, "dv", "tests", "cases", name + ".json")
     if not os.path.exists(case_path):
         print(f"no case {case_path}")
         return False
+    perf = load_json(case_path).get("perf")
+    if perf is not None:
+        return generate_perf(case_path, outdir, perf)
     code, text = run([sys.executable, os.path.join("dv", "model", "ykp_gen.py"), case_path, outdir],
                      log=os.path.join(outdir, "gen.log"))
     if code != 0:
@@ -104,6 +249,9 @@ def verilator_build(builddir, filelist):
             os.remove(binary)
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "--x-initial", "unique", "--x-assign", "unique", "-j", str(os.cpu_count() or 2),
+                   # the sampled values of every assertion form one huge function: unoptimized, it builds
+                   # in under two minutes instead of over ten
+                   "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                    "--top-module", "tb", "-f", filelist, "-Mdir", builddir, "-o", "tb_sim"]
         code, text = run(command, log=os.path.join(builddir, "build.log"))
         if code != 0 or not os.path.exists(binary):
@@ -123,27 +271,32 @@ def main(argv=None):
     parser.add_argument("--plusarg", action="append", default=[], help="extra plusarg, such as +reset_after=90000")
     parser.add_argument("--tag", default="", help="suffix of the build folder")
     parser.add_argument("--filelist", default=os.path.join("dv", "tb", "tb.f"), help="file list for Verilator")
+    parser.add_argument("--build", default=os.path.join("build", "tb"), help="folder for the run and the Verilator build")
     args = parser.parse_args(argv)
 
     label = f"{args.test}_s{args.seed}{args.tag}" + ("" if args.sim_cmd else "_verilator")
-    outdir = os.path.join(ROOT, "build", "tb", label)
+    outdir = os.path.join(ROOT, args.build, label)
     os.makedirs(outdir, exist_ok=True)
 
     plusargs = [f"+seed={args.seed}"]
     if args.test in DIRECTED:
         plusargs.append(f"+test={args.test}")
     else:
-        if not generate(args.test, outdir):
+        case_name = CASE_TESTS.get(args.test, args.test)
+        if not generate(case_name, outdir):
             print(f"{label}: FAIL (generation)")
             print("0 passed, 1 failed")
             return 1
-        plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"]
+        plusargs += [f"+test={args.test if args.test in CASE_TESTS else 'case'}",
+                     f"+case_dir={os.path.relpath(outdir, ROOT)}"]
+        perf = load_json(os.path.join(ROOT, "dv", "tests", "cases", case_name + ".json")).get("perf", {})
+        plusargs += perf.get("plusargs", [])
     plusargs += args.plusarg
 
     if args.sim_cmd:
         command = args.sim_cmd + " " + " ".join(shlex.quote(word) for word in plusargs)
     else:
-        builddir = os.path.join(ROOT, "build", "tb", "verilator")
+        builddir = os.path.join(ROOT, args.build, "verilator")
         os.makedirs(builddir, exist_ok=True)
         binary = verilator_build(builddir, args.filelist)
         if binary is None:

@@ -346,6 +346,9 @@ module tb;
       .cycle(cycle)
   );
 
+  // report rings, errors, resets and interrupts
+  ykp_tb_errors u_errors ();
+
   // irq is low in reset
   a_irq_in_reset :
   assert property (@(posedge clk) !rst_n && reset_clocked |-> irq == '0)
@@ -365,7 +368,9 @@ module tb;
     CmdWrite,
     CmdRead,
     CmdStream,
-    CmdWait
+    CmdWait,
+    CmdAbort,
+    CmdRing
   } cmd_kind_e;
 
   typedef struct {
@@ -513,6 +518,24 @@ module tb;
         command.kind = CmdWait;
         fields = $sscanf(text, "WAIT %d", count) == 1 ? 1 : 0;
         command.count = count;
+      end else if (keyword == "ABORT") begin
+        // ABORT cell timeout: abort once the cell has reads, writes and an item in flight
+        command.kind = CmdAbort;
+        fields = $sscanf(text, "ABORT %d %d", address, count) == 2 ? 1 : 0;
+        command.address = address;
+        command.count = count;
+      end else if (keyword == "RING") begin
+        // RING cell base log2 first count: new descriptor ring after an abort
+        logic [39:0] base;
+        int unsigned log2;
+        int unsigned first;
+        command.kind = CmdRing;
+        fields = $sscanf(text, "RING %d %h %d %d %d", address, base, log2, first, count) == 5 ? 1 :
+            0;
+        command.address = address;
+        command.data = base[39:8];
+        command.mask = {first[15:0], log2[15:0]};
+        command.count = count;
       end else begin
         fields = 0;
       end
@@ -557,6 +580,8 @@ module tb;
         fields = $sscanf(text, "CYCLES %d", value) == 1;
         cycles_limit = value;
         have_cycles = 1;
+      end else if (keyword == "PERF") begin
+        fields = u_dut.u_perf_mon.add_config(text);
       end else if (keyword == "LATENCY_BOUND") begin
         fields = $sscanf(text, "LATENCY_BOUND %d", value) == 1;
         scoreboard.latency_bound = value;
@@ -592,9 +617,71 @@ module tb;
         check_equal($sformatf("apb.txt line %0d: read of 0x%03h", command.line, command.address),
                     data & command.mask, command.data & command.mask);
       end
-      CmdWait:  wait_cycles(command.count);
-      default:  ;
+      CmdWait: wait_cycles(command.count);
+      CmdAbort: abort_in_flight(command.address, command.count);
+      CmdRing:
+      new_ring(command.address, {command.data, 8'h00}, command.mask[15:0], command.mask[31:16],
+               command.count);
+      default: ;
     endcase
+  endtask
+
+  // abort in mid-traffic, then wait for its completion
+  task automatic abort_in_flight(int cell_id, longint unsigned timeout);
+    logic [31:0] data;
+    longint unsigned start = cycle;
+    while (!u_dut.u_perf_mon.abort_ready(
+        cell_id
+    ) && cycle - start < timeout && !stop_threads)
+      @(posedge clk);
+    if (stop_threads) return;
+    check_true($sformatf(
+               "cell %0d: a read, a write and an item in flight when the abort is written", cell_id
+               ), u_dut.u_perf_mon.abort_ready(cell_id));
+    $display("[%0d] cell %0d abort written with %0d reads and %0d writes outstanding", cycle,
+             cell_id, u_dut.u_perf_mon.reads_out[cell_id], u_dut.u_perf_mon.writes_out[cell_id]);
+    reg_write(CellBase[cell_id] + RegCtrl, 32'h2);
+    start = cycle;
+    do begin
+      wait_cycles(16);
+      reg_read(CellBase[cell_id] + RegCtrl, data);
+    end while (data[1] && cycle - start < timeout && !stop_threads);
+    $display("[%0d] cell %0d abort seen complete by polling", cycle, cell_id);
+    check_equal($sformatf("cell %0d CTRL after the abort", cell_id), data, 0);
+    reg_expect(CellBase[cell_id] + RegStatus, 0, 32'h0000_0003, "after the abort");
+    reg_expect(CellBase[cell_id] + RegIrqStatus, 32'h40, 32'h0000_0040, "abort done");
+  endtask
+
+  // software fills a new descriptor ring from the generated one and enables the cell
+  task automatic new_ring(int cell_id, logic [39:0] base, int unsigned log2, int unsigned first,
+                          int unsigned count);
+    logic [31:0] data;
+    logic [39:0] old_base;
+    int unsigned old_log2;
+    logic [15:0] consumed;
+    logic [39:0] from;
+    logic [39:0] to;
+    reg_read(CellBase[cell_id] + RegDringBaseLo, data);
+    old_base[31:0] = data;
+    reg_read(CellBase[cell_id] + RegDringBaseHi, data);
+    old_base[39:32] = data[7:0];
+    reg_read(CellBase[cell_id] + RegDringLog2, data);
+    old_log2 = data[3:0] > 12 ? 12 : data[3:0];
+    reg_read(CellBase[cell_id] + RegDringCons, data);
+    consumed = data[15:0];
+    for (int unsigned m = 0; m < count; m++) begin
+      from = old_base + 40'(256 * ((first + m) % (1 << old_log2)));
+      to   = base + 40'(256 * ((consumed + m) % (1 << log2)));
+      for (int w = 0; w < 18; w++)
+      u_mem.write_word(to + 40'(8 * w), u_mem.read_word(from + 40'(8 * w)));
+    end
+    $display("[%0d] cell %0d new descriptor ring at 0x%010h from index %0d, %0d descriptors",
+             cycle, cell_id, base, consumed, count);
+    reg_write(CellBase[cell_id] + RegDringBaseLo, base[31:0]);
+    reg_write(CellBase[cell_id] + RegDringBaseHi, 32'(base[39:32]));
+    reg_write(CellBase[cell_id] + RegDringLog2, log2);
+    reg_write(CellBase[cell_id] + RegDringProd, 32'(consumed + 16'(count)));
+    reg_write(CellBase[cell_id] + RegCtrl, 32'h1);
   endtask
 
   // software reads of the report rings
@@ -776,6 +863,20 @@ module tb;
     for (int c = 0; c < NumCells; c++) drain_ring(c);
 
     dump_state();
+
+    // registers and figures of the throughput, isolation and scheduling checks
+    foreach (u_dut.u_perf_mon.reg_checks[k]) begin
+      reg_expect(
+          CellBase[u_dut.u_perf_mon.reg_checks[k].cell_id] + u_dut.u_perf_mon.reg_checks[k].offset,
+          u_dut.u_perf_mon.reg_checks[k].value, 32'hFFFF_FFFF, "at the end of the run");
+    end
+    if (u_dut.u_perf_mon.enabled) begin
+      for (int c = 0; c < NumCells; c++) begin
+        reg_expect(CellBase[c] + 12'h68, u_dut.u_perf_mon.expired_tokens[c], 32'hFFFF_FFFF,
+                   "CNT_EXPIRED against the expired end tokens");
+      end
+    end
+    u_dut.u_perf_mon.final_report();
 
     // dropped records against the counter
     for (int c = 0; c < NumCells; c++) begin
@@ -1414,6 +1515,12 @@ module tb;
       "desc_err": test_desc_err(0);
       "axi_err": test_desc_err(1);
       "abort": test_abort();
+      "irq": u_errors.test_irq();
+      "ring_full": u_errors.test_ring(0);
+      "queue_full": u_errors.test_ring(1);
+      "err_reset": u_errors.test_reset();
+      "err_desc", "err_axi", "err_lanes", "err_stall", "err_sparse", "err_overlap":
+      u_errors.test_case_checked(test_name);
       default: check_fail($sformatf("unknown test %s", test_name));
     endcase
 
