@@ -16,54 +16,54 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A root spectrum built as a plain ZC sequence of root u⁻¹ gives a flat PDP for u = 129, and its conjugate moves the peak by (u⁻¹ − 1)/2 samples (preamble 1 reported for preamble 0, a timing error of 5.8 µs). Only u = 1 works.
      - high
      - The root generator produces exp(jπ(a·k² + b·k)/NZC) with a = u·(u⁻¹)² and b = u·u⁻¹ mod 2·NZC, which equals the DFT up to its value at k = 0.
-     - root generator unit test; top-level test ``long_one_root`` (u = 129)
+     - unit test ``unit_rootgen`` (every root of both lengths on request); top-level test ``long_one_root`` (u = 129)
    * - DR-02
      - Zero-padding split by sequence index swaps the band halves, because the bins are centred on DC. A delay of 3.5 samples gives a double peak, with up to 5.0 dB of peak loss and 1.08 samples of timing error over delays of 0 to 10 samples.
      - high
      - Each product goes to the IFFT input of its own FFT bin (subcarrier k at (k − (NZC − 1)/2) mod M), with zeros elsewhere.
-     - none yet (a fractional-delay sweep against the floating-point model is planned)
+     - top-level test ``det_frac_delay`` against the floating-point model
    * - DR-03
      - Descriptors activate at whichever marker follows their fetch. With a sparse PRACH configuration and descriptors queued ahead, an occasion starts in a subframe without PRACH, and one late descriptor shifts every later occasion.
      - high
      - Per-cell 16-bit subframe count of antenna-0 markers, a start-subframe field in the descriptor, activation at the matching marker, late descriptors consumed with an error record, and the count in every summary.
-     - none yet
+     - top-level tests ``err_sparse`` (even subframes, descriptors queued ahead, late descriptors) and ``err_desc``
    * - DR-04
      - Sidelobes of the interpolated correlation (−13.6 dB at −0.82 samples and −15.1 dB at −1.64) fall at the end of the next window. One strong UE on shift 5 also reports shift 6.
      - high
      - A window peak within Ncs·M/NZC points of a stronger window peak and more than the ``SIDELOBE`` ratio below it is rejected. The models apply the same rule.
-     - none yet
+     - top-level test ``det_sidelobe`` (one strong UE at several shifts) and ``long_two_ues``
    * - DR-05
      - With two-repetition formats every 2 ms and 16 roots, the next capture reclaims both halves of an occasion before its work is done, so 4 to 13 roots per occasion expire.
      - high
      - Four halves per cell, taken in rotation, so one occasion is processed while the next is captured.
-     - none yet
+     - top-level test ``perf_format2`` (format 2 every 2 ms, both cells at 16 roots, no expiry)
    * - DR-06
      - A lane that stops mid-capture leaves its half in CAPTURE, so later occasions vanish without a record, and stale samples are spliced into a report when the lane returns. A lost or extra marker splices the same way.
      - high
      - A capture deadline one subframe after the expected end frees the half with an incomplete summary. Markers outside the 64-beat skew of antenna 0 are counted and ignored.
-     - none yet
+     - top-level tests ``err_stall`` (a lane silent for 3 ms mid-capture) and ``err_lanes`` (markers outside the skew)
    * - DR-07
      - A reset during a report burst and a descriptor read lets the memory finish the old burst with the next record's beats and return a stale burst as the first descriptor.
      - high
      - ``rst_n`` is also ARESETn, PRESETn and the stream reset, so the memory, interconnect and radio reset with the block. The testbench models reset with it.
-     - none yet
+     - top-level tests ``err_reset`` (reset during a descriptor burst and a report burst) and ``reset_long_one_root``
    * - DR-08
      - An abort with a descriptor read outstanding that returns 3,000 cycles later: if abort-done fires at a fixed bound and software re-enables the cell with a new ring, the stale burst runs as the new descriptor.
      - medium
      - Per-cell counts of outstanding AXI reads and writes; the abort completes only when both are zero, and its bound counts from the cell's last AXI response.
-     - none yet
+     - top-level test ``perf_abort`` (memory latency up to 3,000 cycles, re-enable with a new ring)
    * - DR-09
      - With cell B at 64 roots, serving B's half first in the forward FFT and granting whole deficit rounds makes cell A's last report late by up to 3,900 cycles at weight 15.
      - high
      - The forward FFT serves first a cell with no occasion in correlation, and the arbiter interleaves grants item by item, so cells with equal weights alternate whatever the weight.
-     - none yet
+     - top-level tests ``perf_isolation_w1``, ``perf_isolation_w3`` and ``perf_isolation_w15``; the last two fail and are listed as known issues
    * - DR-10
      - A two-pass detector returns a PDP buffer 1,960 cycles after a root's last item, but a cell running alone needs it after 1,536, which costs 9% of the correlator.
      - medium
      - A single-pass detector with a window table, with the thresholds applied to the table after the pass (about 800 cycles per root).
-     - none yet
+     - top-level test ``perf_gaps`` (no correlator gap between items); the detector's cycles per root are stated in the detector section of the datapath specification
    * - DR-11
      - With cell B at 64 roots and one occasion per millisecond, a fourth descriptor overwrites a root list still in use with three descriptor slots.
      - medium
      - Four descriptor slots per cell, at most two occasions per cell in processing, and a third ready occasion expires the oldest.
-     - none yet
+     - top-level tests ``perf_isolation_w1`` (every record of both cells against the model) and ``perf_third_ready``
