@@ -61,7 +61,7 @@ Occasion start
 
 ``arm.arm_ready[c]`` is ``rst_n`` and not ``arm.abort[c]`` and no occasion armed in the cell. It does not depend on ``arm_valid``. The arm transfer happens in the cycle in which both are high, and the armed occasion is seen by marker processing from the next cycle.
 
-The armed occasion with start subframe S starts at the antenna-0 marker whose count becomes S. At that marker the capture takes its halves (see Halves) and antenna 0 starts. Antenna a starts at its own marker matched to that antenna-0 marker. A marker that comes before the antenna-0 marker starts the stream tentatively, provided that the occasion was armed at that time. The stream is kept if the antenna-0 marker matches it and the capture starts, and is dropped otherwise. A stream that is still busy with a previous capture when its marker arrives, or whose marker is a stream error, does not start, and the capture then ends at its deadline.
+The armed occasion with start subframe S starts at the antenna-0 marker whose count becomes S. At that marker the capture takes its halves (see Halves) and antenna 0 starts. Antenna a starts at its own marker matched to that antenna-0 marker. A marker that comes before the antenna-0 marker starts the stream tentatively, provided that the occasion was armed at that time. The stream is kept if the antenna-0 marker matches it and the capture starts, and is dropped otherwise. A stream that is still busy with a previous capture when its marker arrives, or whose marker is a stream error, does not start, and the capture then ends at its deadline. A stream is busy until the last word of the previous capture for its antenna has been written, which is some cycles after its last input sample.
 
 An occasion of the short sequence is always captured with one repetition. Let s0 = sample offset + CP length. The stream filters its samples from index p0 = max(s0 − L, 0) to index p0 + E, and discards the rest. The constants are:
 
@@ -258,22 +258,22 @@ Each lane queues its words (four entries). The cell controller takes one word pe
 Halves, jobs and events
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each cell takes halves in rotation, starting at half 0 after reset. At the start marker of an occasion the controller looks at the next half in rotation, and at the one after it when the occasion has two repetitions. If either is in TRANSFORM or CAPTURE, the occasion is not captured: the controller sends CapOverrun, pulses ``stat.overrun[c]`` and leaves the rotation where it is. Otherwise the occasion takes those halves, and the rotation advances by the number of repetitions. Each half is taken by ``half.fe_take``. A half that is in CORRELATE in the cycle of its take is reclaimed, and a CapReclaim event names it.
+Each cell takes halves in rotation, starting at half 0 after reset. An occasion whose start marker arrives while the previous capture of the cell is still open (its last words not yet written and its deadline not yet reached) is not captured. It takes no halves, the rotation stays where it is and the capture in progress continues. Its CapIncomplete is sent later, at its own deadline (see Capture deadline). Otherwise the controller looks, at the start marker, at the next half in rotation, and at the one after it when the occasion has two repetitions. If either is in TRANSFORM or CAPTURE, the occasion is not captured: the controller sends CapOverrun, pulses ``stat.overrun[c]`` and leaves the rotation where it is. Otherwise the occasion takes those halves, and the rotation advances by the number of repetitions. Each half is taken by ``half.fe_take``. A half that is in CORRELATE in the cycle of its take is reclaimed, and a CapReclaim event names it.
 
 When the last word of repetition r has been written for all four antennas, the controller requests ``half.fe_done`` for the repetition's half and queues a transform job (cell, slot, half, rep, short, the four block peaks). The job queue holds four jobs per cell, and ``fft_job.valid[c]`` stays high until ``fft_job.ready[c]``. After the last repetition the controller sends CapDone.
 
-The half ports (take, done and free) are shared by the cells and carry one request each per cycle. When both cells request one port, they take turns.
+The capture memory accepts one front-end request per cycle, so take, done and free requests of both cells share a single grant. Done requests go first, because the transform job of the repetition is queued in the same cycle and the half must reach TRANSFORM before the transform reads it. Free requests come next and take requests last. Among requests of the same kind the cells take turns. A take waits only while other requests are pending, which is far less than the time to the first write of the capture.
 
-Events wait as pending flags in the cell and go out one per cycle through a register on ``cap_evt``, held until ``ready``. Within a cell the order is reclaim, done, incomplete, overrun, aborted capture, aborted armed occasion. The cells take turns. Every occasion that was armed ends with exactly one of CapDone, CapIncomplete, CapOverrun and CapAborted.
+Events wait as pending flags in the cell and go out one per cycle through a register on ``cap_evt``, held until ``ready``. Within a cell the order is reclaim, done, incomplete capture, occasion not captured (also CapIncomplete), overrun, aborted capture, aborted armed occasion. The cells take turns. Every occasion that was armed ends with exactly one of CapDone, CapIncomplete, CapOverrun and CapAborted.
 
 Capture deadline
 ~~~~~~~~~~~~~~~~
 
 The deadline is counted in cycles. From the cycle of the start marker, a per-cell counter advances by one nominal sample every 125/48 cycles (a 48 modulo 125 accumulator, cleared at the start marker), which is 30.72 Msps at 80 MHz. When it reaches p0 + E + 30,720 and the capture has not completed, the capture is closed: its halves still in CAPTURE are freed with ``half.fe_free``, its streams stop, the queued words of the cell are dropped and CapIncomplete is sent. A repetition that was already handed to the transform keeps its half.
 
-An occasion that starts while the previous capture of the cell is still open closes that capture in the same way, with CapIncomplete.
+An occasion that was not captured because the previous capture was still open is timed in the same way by the skip unit (``ykp_fe_skip``), from its own start marker and with its own p0 and E, and its CapIncomplete is sent when the count is reached. Its summary therefore follows the records of the capture in progress whenever that occasion finishes processing within one subframe of its last sample. The unit times two such occasions per cell, which covers every case in which p0 of the occasions is below 11,000 samples. A further occasion refused while both are being timed is reported at once.
 
 Abort
 ~~~~~
 
-While ``arm.abort[c]`` is high, ``arm_ready[c]`` is low. In the first cycle of the abort the armed occasion is dropped with CapAborted, and the capture in progress, if any, is closed with CapAborted: its halves still in CAPTURE are freed, and its streams and queued words are dropped. Jobs already queued stay queued. No capture starts while the abort is held.
+While ``arm.abort[c]`` is high, ``arm_ready[c]`` is low. In the first cycle of the abort the armed occasion is dropped with CapAborted, and the capture in progress, if any, is closed with CapAborted: its halves still in CAPTURE are freed, and its streams and queued words are dropped. Occasions that were refused and are still being timed send their CapIncomplete at once. Jobs already queued stay queued. No capture starts while the abort is held.

@@ -38,6 +38,7 @@ ykp_fe_cell.sv
 ykp_fe_fifo.sv
 ykp_fe_lane.sv
 ykp_fe_mult.sv
+ykp_fe_skip.sv
 ykp_fe_streams.sv
 ykp_fft.sv
 ykp_fft_bf.sv

@@ -144,47 +144,41 @@ module ykp_fe
     );
   end
 
-  // half requests, one per port per cycle, alternating between the cells
-  logic take_turn_q;
-  logic done_turn_q;
-  logic free_turn_q;
-  logic take_cell;
-  logic done_cell;
-  logic free_cell;
+  // half requests
+  // The capture memory takes one front-end request per cycle. Done requests go first because
+  // their transform job is already queued, then frees, then takes, and the cells take turns.
+  logic [NumCells-1:0] half_req;
+  logic [NumCells-1:0] half_grant;
+  logic half_turn_q;
+  logic half_cell;
+  logic pick_done;
+  logic pick_free;
 
-  assign take_cell = take_req[1] && (take_turn_q || !take_req[0]);
-  assign done_cell = done_req[1] && (done_turn_q || !done_req[0]);
-  assign free_cell = free_req[1] && (free_turn_q || !free_req[0]);
+  assign pick_done = |done_req;
+  assign pick_free = !pick_done && (|free_req);
+  assign half_req = pick_done ? done_req : (pick_free ? free_req : take_req);
+  assign half_cell = half_req[1] && (half_turn_q || !half_req[0]);
+  assign half_grant = (|half_req) ? (half_cell ? 2'b10 : 2'b01) : 2'b00;
 
-  assign take_grant = (|take_req) ? (take_cell ? 2'b10 : 2'b01) : 2'b00;
-  assign done_grant = (|done_req) ? (done_cell ? 2'b10 : 2'b01) : 2'b00;
-  assign free_grant = (|free_req) ? (free_cell ? 2'b10 : 2'b01) : 2'b00;
+  assign done_grant = pick_done ? half_grant : 2'b00;
+  assign free_grant = pick_free ? half_grant : 2'b00;
+  assign take_grant = (!pick_done && !pick_free) ? half_grant : 2'b00;
 
-  assign half.fe_take = |take_req;
-  assign half.fe_take_cell = cell_t'(take_cell);
-  assign half.fe_take_half = take_half[take_cell];
-  assign half.fe_done = |done_req;
-  assign half.fe_done_cell = cell_t'(done_cell);
-  assign half.fe_done_half = done_half[done_cell];
-  assign half.fe_free = |free_req;
-  assign half.fe_free_cell = cell_t'(free_cell);
-  assign half.fe_free_half = free_half[free_cell];
+  assign half.fe_take = |take_grant;
+  assign half.fe_take_cell = cell_t'(half_cell);
+  assign half.fe_take_half = take_half[half_cell];
+  assign half.fe_done = |done_grant;
+  assign half.fe_done_cell = cell_t'(half_cell);
+  assign half.fe_done_half = done_half[half_cell];
+  assign half.fe_free = |free_grant;
+  assign half.fe_free_cell = cell_t'(half_cell);
+  assign half.fe_free_half = free_half[half_cell];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      take_turn_q <= 1'b0;
-      done_turn_q <= 1'b0;
-      free_turn_q <= 1'b0;
-    end else begin
-      if (|take_req) begin
-        take_turn_q <= !take_cell;
-      end
-      if (|done_req) begin
-        done_turn_q <= !done_cell;
-      end
-      if (|free_req) begin
-        free_turn_q <= !free_cell;
-      end
+      half_turn_q <= 1'b0;
+    end else if (|half_req) begin
+      half_turn_q <= !half_cell;
     end
   end
 

@@ -143,8 +143,10 @@ module ykp_fe_cell
   logic  armed_next;
   logic  armed_next_q;
   logic  start_now;
+  logic  start_skip;
   logic  start_overrun;
   logic  start_capture;
+  logic  cap_active_q;
   half_t next_half_q;
   half_t second_half;
 
@@ -155,12 +157,16 @@ module ykp_fe_cell
   assign second_half = next_half_q + 1'b1;
   assign armed_next = armed_next_q;
   assign start_now = marker0 && armed_next && !cell_abort;
-  assign start_overrun = start_now && (half_busy(
+
+  // The capture in progress keeps running when the next occasion starts during it. The new
+  // occasion takes no halves and is reported incomplete at its own deadline (ykp_fe_skip).
+  assign start_skip = start_now && cap_active_q;
+  assign start_overrun = start_now && !cap_active_q && (half_busy(
       half_state[next_half_q]
   ) || (armed_two_q && half_busy(
       half_state[second_half]
   )));
-  assign start_capture = start_now && !start_overrun;
+  assign start_capture = start_now && !cap_active_q && !start_overrun;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,7 +211,6 @@ module ykp_fe_cell
   end
 
   // capture record
-  logic cap_active_q;
   slot_t cap_slot_q;
   half_t cap_half0_q;
   logic cap_two_q;
@@ -232,7 +237,6 @@ module ykp_fe_cell
   // close of a capture that has not completed
   logic close_abort;
   logic close_late;
-  logic close_superseded;
   logic close;
   logic [1:0] taken_now;
   logic [1:0] take_grant_rep;
@@ -241,8 +245,7 @@ module ykp_fe_cell
   assign taken_now = taken_q | take_grant_rep;
   assign close_abort = cell_abort && cap_active_q;
   assign close_late = cap_active_q && !cell_abort && (elapsed_q == cap_deadline_q);
-  assign close_superseded = start_capture && cap_active_q;
-  assign close = close_abort || close_late || close_superseded;
+  assign close = close_abort || close_late;
 
   // repetition complete: all four antennas written
   logic [1:0] rep_complete;
@@ -532,6 +535,9 @@ module ykp_fe_cell
   // capture events, held as pending flags and sent in a fixed priority
   logic  done_evt_q;
   logic  incomplete_evt_q;
+  logic  skip_evt;
+  logic  skip_pop;
+  slot_t skip_slot;
   logic  overrun_evt_q;
   logic  abort_cap_evt_q;
   logic  abort_arm_evt_q;
@@ -545,6 +551,25 @@ module ykp_fe_cell
   logic  take_reclaims;
 
   assign take_reclaims = take_grant && (half_state[take_half] == HalfCorrelate);
+
+  // occasions not captured
+  ykp_fe_skip #(
+      .SampleCountW(SampleCountW)
+  ) u_skip (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cell_abort(cell_abort),
+      .skip      (start_skip),
+      .skip_slot (armed_slot_q),
+      .skip_first(armed_first),
+      .skip_short(armed_short_q),
+      .skip_two  (armed_two_q),
+      .evt_valid (skip_evt),
+      .evt_slot  (skip_slot),
+      .evt_pop   (skip_pop)
+  );
+
+  assign skip_pop = evt_pop && !reclaim_pend_q && !done_evt_q && !incomplete_evt_q && skip_evt;
 
   always_comb begin
     evt = '0;
@@ -560,6 +585,9 @@ module ykp_fe_cell
     end else if (incomplete_evt_q) begin
       evt.kind = CapIncomplete;
       evt.slot = incomplete_slot_q;
+    end else if (skip_evt) begin
+      evt.kind = CapIncomplete;
+      evt.slot = skip_slot;
     end else if (overrun_evt_q) begin
       evt.kind = CapOverrun;
       evt.slot = overrun_slot_q;
@@ -590,6 +618,8 @@ module ykp_fe_cell
           done_evt_q <= 1'b0;
         end else if (incomplete_evt_q) begin
           incomplete_evt_q <= 1'b0;
+        end else if (skip_evt) begin
+          // popped in the skip unit
         end else if (overrun_evt_q) begin
           overrun_evt_q <= 1'b0;
         end else if (abort_cap_evt_q) begin
@@ -604,7 +634,7 @@ module ykp_fe_cell
       if (capture_complete) begin
         done_evt_q <= 1'b1;
       end
-      if ((close_late || close_superseded) && !close_abort) begin
+      if (close_late) begin
         incomplete_evt_q <= 1'b1;
       end
       if (start_overrun) begin
@@ -627,7 +657,7 @@ module ykp_fe_cell
     if (capture_complete) begin
       done_slot_q <= cap_slot_q;
     end
-    if (close_late || close_superseded) begin
+    if (close_late) begin
       incomplete_slot_q <= cap_slot_q;
     end
     if (start_overrun) begin

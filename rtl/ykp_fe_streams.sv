@@ -154,15 +154,19 @@ module ykp_fe_streams
   always_comb begin
     for (int a = 0; a < Streams; a++) begin
       logic idle;
+      logic free;
       idle = (stream_q[a] == StreamIdle);
+      // A context whose last input has passed still owns the lane output until its final word
+      // is written, so it must not start again before then.
+      free = idle && !keep_q[a];
       if (a == 0) begin
         start_from_armed[a] = start_capture;
         start_from_capture[a] = 1'b0;
         start_tentative[a] = 1'b0;
       end else begin
-        start_from_armed[a] = same_cycle[a] && start_capture && idle;
-        start_from_capture[a] = late_ok[a] && cap_active && cap_fresh && !cap_started[a] && idle;
-        start_tentative[a] = early_new[a] && armed_next && !cell_abort && idle;
+        start_from_armed[a] = same_cycle[a] && start_capture && free;
+        start_from_capture[a] = late_ok[a] && cap_active && cap_fresh && !cap_started[a] && free;
+        start_tentative[a] = early_new[a] && armed_next && !cell_abort && free;
       end
       starting[a] = start_from_armed[a] || start_from_capture[a] || start_tentative[a];
 

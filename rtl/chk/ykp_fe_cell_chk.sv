@@ -6,9 +6,11 @@ module ykp_fe_cell_chk (
     input logic       capture_complete,
     input logic       done_evt_q,
     input logic       close_late,
-    input logic       close_superseded,
     input logic       close_abort,
     input logic       incomplete_evt_q,
+    input logic       start_now,
+    input logic       start_skip,
+    input logic       start_capture,
     input logic       start_overrun,
     input logic       overrun_evt_q,
     input logic       abort_cap_evt_q,
@@ -35,7 +37,7 @@ module ykp_fe_cell_chk (
   a_done_kept :
   assert property (capture_complete |-> !done_evt_q);
   a_incomplete_kept :
-  assert property ((close_late || close_superseded) && !close_abort |-> !incomplete_evt_q);
+  assert property (close_late |-> !incomplete_evt_q);
   a_overrun_kept :
   assert property (start_overrun |-> !overrun_evt_q);
   a_abort_cap_kept :
@@ -48,6 +50,16 @@ module ykp_fe_cell_chk (
   assert property ((done_set & done_pend_q) == '0);
   a_free_once :
   assert property ((free_set & free_pend_q) == '0);
+
+  // an occasion that starts during a capture leaves the capture running
+  a_skip_alone :
+  assert property (start_skip |-> !start_capture && !start_overrun);
+  a_skip_keeps_capture :
+  assert property (start_skip && !close_late && !capture_complete |=> cap_active_q);
+  a_start_idle :
+  assert property (start_capture |-> !cap_active_q);
+  c_skip :
+  cover property (start_now && start_skip);
 
   a_pop_valid :
   assert property (evt_pop |-> evt_valid);

@@ -43,6 +43,8 @@ module ykp_fe_chk
   assert property (fe_done |-> state[fe_done_cell][fe_done_half] == HalfCapture);
   a_free_state :
   assert property (fe_free |-> state[fe_free_cell][fe_free_half] == HalfCapture);
+  a_half_single :
+  assert property ($onehot0({fe_take, fe_done, fe_free}));
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     // arm handshake
