@@ -123,7 +123,7 @@ def main():
         print("no unit without rows")
         return 0
     per_class = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
-    next_id = len(rows) + 1
+    next_id = max((int(r[0][1:]) for r in rows), default=0) + 1
     for klass in ("control", "data"):
         members = [u for u in UNITS if u[2] == klass]
         drawable = [u for u in members if u in units]
