@@ -52,16 +52,18 @@ The arbiter is an interleaved deficit-weighted round robin. Credit is counted in
 A cell is eligible when its generator holds a candidate and, for the first item of a root, one of the cell's two PDP buffers is free. A decision is taken in a cycle where the output register is empty or being emptied, no end token is being loaded and neither generator is still reading its root list. In a decision cycle:
 
 1. Every cell that is not eligible has its credit set to zero.
-2. A cell that is eligible but was not eligible in the previous decision cycle joins the round with its credit set to its quantum.
+2. When a cell is eligible but was not eligible in the previous decision cycle, it joins, and a new round starts: every eligible cell has its credit set to its quantum.
 3. If one or more eligible cells have credit of at least the cost of their candidate, one of them is granted and pays the cost. When both can pay, the cell not granted last wins.
 4. Otherwise every eligible cell adds its quantum and nothing is granted in that cycle.
 
-Credit therefore never falls below zero and never exceeds the quantum plus 3, at most 63. Rule 2 is what bounds the wait of a cell that becomes eligible. Without it the joining cell would have no credit while the other cell spends the rest of its round, up to 14 items at a weight of 15. With it, the joining cell waits at most for the item already in the output register and one item of the other cell. While both cells have credit they alternate item by item, and a cell left without credit waits only until the other cell's credit is spent, at most its quantum.
+Credit therefore never falls below zero and never exceeds the quantum plus 3, at most 63. Rule 2 bounds the wait of a cell that becomes eligible and keeps the cells in step. A joining cell waits at most for the item already in the output register and one item of the other cell. The cell that was already running also restarts at its quantum, because its credit at that moment depends on how far it had spent its own round. If it kept that credit, it could be left with none while the joining cell spends a full quantum, three items in a row at a weight of 3. From a join on, cells of equal weight therefore alternate item by item until both have spent their quanta, and then replenish together. With unequal weights they alternate while both have credit, and the cell with the larger weight then takes the rest of its quantum.
 
 PDP buffers
 ~~~~~~~~~~~
 
-Each cell has two PDP buffers. The first item of a root takes the lower-numbered free buffer at its grant, and every item of the root carries that buffer in ``pdp_buf``. The buffer is returned by ``recycle.buf_free``. A root that was killed never reaches the detector, so when the detector returns a slot, any buffer of that cell still held by a root of that slot is returned as well. This relies on the detector returning a root's buffer before it returns the slot of the root's occasion.
+Each cell has two PDP buffers. The first item of a root takes the lower-numbered free buffer at its grant, and every item of the root carries that buffer in ``pdp_buf``. A root is open from the grant of its first item to the grant of its last. A root whose last item was granted is completed by the correlator even if its occasion is killed later, and its buffer is returned by ``recycle.buf_free``.
+
+An open root of a killed occasion never reaches the detector. Its buffer is returned in the cycle of ``item.kill``, so the first item of another root can take it from the next cycle. This is safe because the correlator stops writing the killed root's buffer after the kill cycle. The end sequencer kills an occasion only when the output register holds none of its items, so the open root's last item can no longer be granted. After an expiry the next occasion of the cell therefore starts without waiting for the detector to return the slot.
 
 Budgets and expiry
 ~~~~~~~~~~~~~~~~~~
@@ -166,7 +168,7 @@ Responses of a cell arrive in order (the AXI ID is the cell). Each response adva
 Checkers and proofs
 -------------------
 
-``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, the deficit bound, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
+``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, the deficit bound, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +179,7 @@ Checkers and proofs
      - property
    * - ``ykp_sched_deficit.sby``
      - unbounded (PDR)
-     - for any eligibility, item size and weight sequence, each cell's credit stays between 0 and the quantum it last received plus 3, never above 63, a cell that is not eligible in a decision cycle holds no credit afterwards, only an eligible cell is granted, and an eligible cell waits at most 65 decision cycles
+     - for any eligibility, item size and weight sequence, each cell's credit stays between 0 and the quantum it was last set to or given plus 3, never above 63, a cell that is not eligible in a decision cycle holds no credit afterwards, only an eligible cell is granted, and an eligible cell waits at most 65 decision cycles
    * - ``ykp_rpt_seq.sby``, task ``bmc``
      - bounded, 20 cycles from reset
      - with a queue memory of two records (a queue of four) and two outstanding writes per cell, a ring of four records and any AXI timing, every record written carries the sequence number of its production order, records of a cell are written in production order without repetition, the overflow flag is set exactly when records are missing before the written one, every record produced is answered or dropped once the cell is idle, ``RRING_WR`` counts the responses, and the queue, its stage and its memory stay within their sizes

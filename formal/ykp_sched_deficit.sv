@@ -41,7 +41,7 @@ module ykp_sched_deficit
     if (!started_q) assume (!rst_n);
   end
 
-  // quantum last added to each cell, and how long an eligible cell has waited
+  // quantum last set or added for each cell, and how long an eligible cell has waited
   logic [NumCells-1:0] member_q;
   logic [NumCells-1:0][CreditW-1:0] last_quantum_q;
   logic [NumCells-1:0] cleared_q;
@@ -63,7 +63,9 @@ module ykp_sched_deficit
         cleared_q[c] <= decide && !eligible[c];
         if (decide) begin
           member_q[c] <= eligible[c];
-          if (eligible[c] && (!member_q[c] || replenish)) last_quantum_q[c] <= quantum[c];
+          if (eligible[c] && ((eligible & ~member_q) != '0 || replenish)) begin
+            last_quantum_q[c] <= quantum[c];
+          end
           if (!eligible[c] || (grant && grant_cell == cell_t'(c))) wait_q[c] <= '0;
           else wait_q[c] <= wait_q[c] + WaitW'(1);
         end

@@ -256,6 +256,7 @@ module ykp_sched
 
   // pdp buffers
   logic [NumCells-1:0][NumPdpBufs-1:0] buf_busy_q;
+  logic [NumCells-1:0][NumPdpBufs-1:0] buf_open_q;
   slot_t [NumCells-1:0][NumPdpBufs-1:0] buf_owner_q;
   logic [NumCells-1:0] gen_buf_q;
   logic [NumCells-1:0] buf_avail;
@@ -340,6 +341,7 @@ module ykp_sched
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buf_busy_q <= '0;
+      buf_open_q <= '0;
       gen_buf_q  <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
@@ -347,15 +349,20 @@ module ykp_sched
           if (recycle.buf_free && recycle.buf_cell == cell_t'(c) && recycle.buf_index == b[0]) begin
             buf_busy_q[c][b] <= 1'b0;
           end
-          // a killed root never reaches the detector, so its buffer comes back with the slot
-          if (recycle.slot_free && recycle.slot_cell == cell_t'(c) && buf_busy_q[c][b]
-              && buf_owner_q[c][b] == recycle.slot_index) begin
+          // A killed root whose last item was never granted gets no pdp_done, so its buffer is
+          // returned here. The correlator writes the buffer no more after the kill cycle.
+          if (item.kill && item.kill_cell == cell_t'(c) && buf_open_q[c][b]
+              && buf_owner_q[c][b] == item.kill_slot) begin
             buf_busy_q[c][b] <= 1'b0;
+            buf_open_q[c][b] <= 1'b0;
           end
         end
         if (gen_grant[c] && cand_item[c].first) begin
           buf_busy_q[c][buf_pick[c]] <= 1'b1;
+          buf_open_q[c][buf_pick[c]] <= !cand_item[c].last;
           gen_buf_q[c] <= buf_pick[c];
+        end else if (gen_grant[c] && cand_item[c].last) begin
+          buf_open_q[c][gen_buf_q[c]] <= 1'b0;
         end
       end
     end

@@ -33,9 +33,9 @@ module ykp_sched_arb
     logic [WeightW-1:0] weight_used;
     assign weight_used = (weight[c] == '0) ? WeightW'(1) : weight[c];
     assign quantum[c] = CreditW'(weight_used) * CreditW'(CostLong);
-    // a cell joining the round starts with its quantum, so it waits for at most one item
+    // a join starts a new round with every eligible cell at its quantum, so equal weights alternate
     assign joining[c] = eligible[c] && !member_q[c];
-    assign credit_now[c] = joining[c] ? quantum[c] : credit[c];
+    assign credit_now[c] = (joining != '0 && eligible[c]) ? quantum[c] : credit[c];
     assign has_credit[c] = credit_now[c] >= CreditW'(cost[c]);
   end
 

@@ -42,6 +42,8 @@ module ykp_sched_chk
     input logic [NumCells-1:0] member,
     input logic replenish,
     input logic [NumCells-1:0][NumPdpBufs-1:0] buf_busy,
+    input logic [NumCells-1:0][NumPdpBufs-1:0] buf_open,
+    input slot_t [NumCells-1:0][NumPdpBufs-1:0] buf_owner,
     input logic [NumCells-1:0] gen_grant,
     input logic [NumCells-1:0] gen_first,
     input logic [NumCells-1:0] buf_pick,
@@ -141,7 +143,7 @@ module ykp_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_free |-> half_state[sched_free_cell][sched_free_half] == HalfCorrelate);
 
-  // deficit bound: the quantum last added plus less than one item
+  // deficit bound: the quantum last set or added plus less than one item
   for (genvar c = 0; c < NumCells; c++) begin : g_credit
     logic [CreditW-1:0] quantum;
     logic [CreditW-1:0] last_quantum_q;
@@ -151,7 +153,8 @@ module ykp_sched_chk
 
     always_ff @(posedge clk) begin
       if (!rst_n) last_quantum_q <= '0;
-      else if (decide && eligible[c] && (!member[c] || replenish)) last_quantum_q <= quantum;
+      else if (decide && eligible[c] && ((eligible & ~member) != '0 || replenish))
+        last_quantum_q <= quantum;
     end
 
     ap_credit_bound :
@@ -180,6 +183,17 @@ module ykp_sched_chk
   // environment: buffers and transforms come back once
   ap_buf_free_busy :
   assert property (@(posedge clk) disable iff (!rst_n) buf_free |-> buf_busy[buf_cell][buf_index]);
+
+  ap_buf_free_done :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_free |-> !buf_open[buf_cell][buf_index]);
+
+  // every root of an occasion has returned its buffer when the detector returns the slot
+  for (genvar b = 0; b < NumPdpBufs; b++) begin : g_buf_slot
+    ap_buf_before_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_free |-> !(buf_busy[slot_cell][b] && buf_owner[slot_cell][b] == slot_index)
+        || (buf_free && buf_cell == slot_cell && buf_index == b[0]));
+  end
 
   ap_fft_not_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,6 +234,8 @@ bind ykp_sched ykp_sched_chk u_chk (
     .member         (u_arb.member_q),
     .replenish      (replenish),
     .buf_busy       (buf_busy_q),
+    .buf_open       (buf_open_q),
+    .buf_owner      (buf_owner_q),
     .gen_grant      (gen_grant),
     .gen_first      ({cand_item[1].first, cand_item[0].first}),
     .buf_pick       (buf_pick),
