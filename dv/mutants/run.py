@@ -16,6 +16,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+MAX_WAIVERS = 2
 WORK = ROOT / "build" / "mutants"
 WALL_SECONDS = 900
 
@@ -123,9 +125,21 @@ def main():
             outcomes.append((row, outcome))
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:14} {row['test']:24} {outcome}",
                   flush=True)
+    waived = {}
+    for line in WAIVERS.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            waived[name] = reason
+    if len(waived) > MAX_WAIVERS:
+        print(f"{len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+        return 1
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
-    print(f"{killed} passed, {len(outcomes) - killed} failed")
-    return 0 if killed == len(outcomes) else 1
+    accepted = [row["id"] for row, outcome in outcomes if outcome == "survived" and row["id"] in waived]
+    for name in accepted:
+        print(f"{name} survived and is waived: {waived[name]}")
+    print(f"{killed} killed, {len(accepted)} waived, {len(outcomes) - killed - len(accepted)} other")
+    print(f"{killed + len(accepted)} passed, {len(outcomes) - killed - len(accepted)} failed")
+    return 0 if killed + len(accepted) == len(outcomes) else 1
 
 
 if __name__ == "__main__":
