@@ -81,6 +81,54 @@ Unit testbenches
 
 The unit testbenches, their checks and their command are described in ``dv/unit/README.rst``. The root generator, forward FFT core and IFFT benches compare every output bit for bit with the fixed-point model and with NumPy within the stated tolerances. The decimator bench compares every output bit for bit and checks its delay against the rule of the front-end specification.
 
+Coverage
+--------
+
+``make coverage`` runs ``dv/coverage.py``, which reruns every test of the Makefile's lists under Verilator built with line and user coverage: the unit testbenches with the run's seed and the top-level tests with their own seeds and plusargs. The databases are merged with ``verilator_coverage`` into ``build/cov/merged.dat``, and an annotated copy of each source is written to ``build/cov/annotate``. The figures are taken over the files of ``rtl/ykp.f`` and merged over instances and parameter sets, so checkers and testbench code are not counted.
+
+A source line is covered when a block that contains it has run. Every other point that Verilator places (each arm of an ``if``, including the implicit ``else``, each ``case`` item and each arm of ``?:``) is a branch, covered when taken. Lines and branches must each reach 90 % over the RTL. Exclusions are listed in ``dv/coverage_waivers.txt``, each with its reason. An exclusion names a line of an RTL file by text that occurs on that line only, and it removes the points that start on that line together with the lines of their bodies. The target prints the figures of every file and the totals against their targets, and it fails when a figure is below target, a cover point below is missed, a test fails (unless it is a listed known issue), a test leaves no database, or an exclusion does not match exactly one line.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover properties are in ``dv/tb/ykp_tb_cover.sv``, which is bound to ``ykp_top`` and watches only its ports. It decodes the descriptors read over AXI, the records written, the antenna-0 markers and the register accesses. Each point must be hit at least once over the coverage run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cover point
+     - event
+   * - ``c_long_complete``, ``c_short_complete``
+     - a summary of status complete for an occasion of NZC 839 and of NZC 139
+   * - ``c_two_reps_complete``, ``c_ncs_zero_complete``
+     - a summary of status complete for an occasion with two repetitions and with Ncs 0
+   * - ``c_cell1_complete``
+     - a summary of status complete on cell 1
+   * - ``c_detection``
+     - a detection record written
+   * - ``c_status_complete`` to ``c_status_overrun``
+     - a summary of each status (complete, expired, aborted, incomplete capture, overrun)
+   * - ``c_code_invalid``, ``c_code_late``
+     - a descriptor error record of code 1 and of code 2
+   * - ``c_ring_full``
+     - a write response that leaves the report ring full (``RRING_WR`` − ``RRING_RD`` equal to its size)
+   * - ``c_overflow_flag``
+     - a record written with its overflow flag set
+   * - ``c_abort_in_capture``
+     - an abort written while an occasion of the cell is between its start marker and its last sample
+   * - ``c_early_expiry``
+     - a summary of status expired that arrives more than 1,000 cycles before the occasion's budget has run out, which is a half reclaim or the processing limit
+   * - ``c_irq_record`` to ``c_irq_stream_error``
+     - each of the eight ``IRQ_STATUS`` bits read back as set
+
+The capture window and the budget expiry are estimated from the antenna-0 marker at one sample every 250/96 cycles, so ``c_abort_in_capture`` and ``c_early_expiry`` assume that the radio plays in real time.
+
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal.py`` on the two SymbiYosys harnesses of ``formal/`` (their properties are given in the scheduler document). Each harness runs from ``formal/`` with its work folders at ``build/formal/NAME_TASK``. The script prints each task's result with its depth, or ``proved`` for the unbounded proof, and fails unless every task passed.
+
 Results
 -------
 
@@ -108,3 +156,7 @@ Results
      - a single peak at every delay, timing advance within 0.19 samples of the true delay and within 0.02 samples between the models, power within 0.05 dB between the models, 2.6 dB between the best and worst delay in both
    * - top-level testbench, seed 1, every case above and 24 random cases (``--random`` 1 to 8, 10 to 20, 29, 35, 38, 44 and 53)
      - every record equal to the fixed-point model under its mask, none missing or extra
+   * - ``make coverage``, seed 1, the 38 tests of the Makefile's lists under Verilator
+     - lines 4,930 of 4,981 (98.98 %), branches 3,346 of 3,400 (98.41 %), no exclusions; every file at least 92.0 % of its lines and 88.2 % of its branches (``ykp_sched_occ.sv``); 23 of 25 cover points hit, ``c_status_overrun`` and ``c_irq_overrun`` missed because no test leaves a half in the transform when its next capture starts, so the target fails; 699 s on 8 cores shared with other jobs, of which 247 s is the testbench build
+   * - ``make formal``
+     - ``ykp_sched_deficit`` proved (PDR); ``ykp_rpt_seq`` task ``bmc`` passed to depth 20, task ``cover`` reached all 5 cover statements within depth 32; 180 s

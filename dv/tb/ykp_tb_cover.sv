@@ -66,7 +66,6 @@ module ykp_tb_cover (
     bit started;
     longint unsigned samples;
     longint unsigned budget;
-    longint unsigned start_cycle;
     longint unsigned end_cycle;
   } occasion_t;
 
@@ -145,7 +144,6 @@ module ykp_tb_cover (
     entry.started = 0;
     entry.samples = word0[35:16] + word0[51:36] + reps * (long_size ? 24576 : 4096);
     entry.budget = budget_at_fetch[cell_id];
-    entry.start_cycle = 0;
     entry.end_cycle = 0;
     occasions[key(cell_id, start)] = entry;
   endfunction
@@ -156,8 +154,7 @@ module ykp_tb_cover (
     subframe[cell_id] = subframe[cell_id] + 1;
     index = key(cell_id, subframe[cell_id]);
     if (occasions.exists(index) && !occasions[index].started) begin
-      occasions[index].started = 1;
-      occasions[index].start_cycle = cycle;
+      occasions[index].started   = 1;
       // a sample every 250/96 cycles on each antenna
       occasions[index].end_cycle = cycle + (occasions[index].samples * 250 + 95) / 96;
     end
