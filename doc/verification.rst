@@ -81,6 +81,53 @@ Unit testbenches
 
 The unit testbenches, their checks and their command are described in ``dv/unit/README.rst``. The root generator, forward FFT core and IFFT benches compare every output bit for bit with the fixed-point model and with NumPy within the stated tolerances. The decimator bench compares every output bit for bit and checks its delay against the rule of the front-end specification.
 
+Top-level testbench
+-------------------
+
+The testbench ``tb`` (``dv/tb``) holds the block with its ports connected by name, a radio source that plays the lane files at 96 beats per 125 clocks with the streams' skew, an AXI4 memory with seeded random latency and backpressure on all five channels and error responses injected by address, an APB4 host that runs the case's script and reads the report rings as software would, a scoreboard and a cycle watchdog. The memory, radio and host reset with ``rst_n``. Concurrent assertions check the AXI handshakes, burst attributes, alignment and quiet outputs in reset. The scoreboard compares every written record of each cell, in order and bit for bit under the model's masks, and checks that sequence numbers are contiguous once drops are counted. The block starts every test from a random two-state value in every register, drawn from the seed. ``dv/run_case.py`` generates the case, runs the model and the simulator, and fails on a non-zero exit, a missing closing line, a failed check or any error message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - stimulus and check
+   * - ``regs``
+     - reset values, access types, byte strobes, write-one-to-clear, counter clear and saturation, ``pslverr`` on unmapped and misaligned addresses, an access in the first cycle after reset
+   * - ``desc_err``, ``err_desc``, ``long_desc_errors``
+     - invalid and late descriptors on one cell while the other runs, each consumed with an error record
+   * - ``axi_err``, ``err_axi``
+     - SLVERR and DECERR on a descriptor read (cell disabled, ``DRING_CONS`` unchanged) and on a report write (record lost and counted, ``RRING_WR`` advances), then re-enable
+   * - ``abort``
+     - abort of a cell holding an armed occasion and a shadow descriptor while the other cell runs
+   * - ``irq``
+     - ``irq`` against ``IRQ_STATUS`` and ``IRQ_ENABLE`` for every event bit, write-one-to-clear bit by bit, and a clearing write in the cycle of the event
+   * - ``long_one_root``, ``short_one_root``
+     - one cell, one root (u = 129, and NZC 139 with the 256-point FFT), four antennas, one UE with a delay
+   * - ``long_two_ues``, ``long_straddle``, ``long_ncs0_two_reps``, ``two_cells``, ``long_antenna_levels``, ``long_three_occasions``
+     - two UEs on one root, a delay across a window boundary, Ncs 0 with two repetitions, both cells at once, antennas at very different levels, three occasions in a row with 16 roots in the first
+   * - ``reset_long_one_root``
+     - reset between the records of an occasion, then the whole case again from the first cycle after reset
+   * - ``ring_full``, ``queue_full``
+     - small rings drained slowly, and a memory that takes no write address while the lanes run: dropped records counted, the next record flagged, sequence numbers contiguous, no occasion expires
+   * - ``err_lanes``, ``err_stall``, ``err_sparse``, ``err_reset``, ``err_overlap``
+     - beats on the wrong lane and markers outside the skew; a lane silent for 3 ms in a capture (incomplete summary); occasions on even subframes with descriptors queued ahead and late ones; reset alone and in a descriptor and a report burst with an access and a beat in the first cycle after it; an occasion that starts during the previous capture of its cell
+   * - ``perf_throughput``
+     - both cells at 16 roots, an occasion every millisecond, 40 occasions each: every record within 80,000 cycles of its occasion's last sample, no overrun, every record against the model
+   * - ``perf_isolation_w1``, ``_w3``, ``_w15``
+     - equal weights, cell 1 at 64 roots: cell 0 within the bound, every record against the model, cell 1's grants at least its share minus one quantum over every window of grants while both have work
+   * - ``perf_gaps``
+     - one cell at 16 roots: cycles in which the correlator could take an item, an item had been ready for 16 cycles and none was transferred
+   * - ``perf_format2``, ``perf_budget``, ``perf_third_ready``, ``perf_abort``
+     - format 2 every 2 ms at 16 roots on both cells with no expiry; budget expiry; the third-ready-occasion rule; abort of a cell mid-IFFT with slow memory and outstanding reads and writes, abort-done bound, re-enable with a new ring, the other cell against the model
+   * - ``vl_long_one_root``
+     - ``long_one_root`` built and run under Verilator
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the deliberate test bugs, one line each, with the test that catches each (``dv/mutants/README.rst``). ``make mutants`` runs them on copies of the project.
+
 Coverage
 --------
 
