@@ -8,7 +8,7 @@ BUILD := build
 PYTHON ?= python3
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run synth mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test test-run synth mutants accuracy clean
 
 all: lint test elab
 
@@ -39,7 +39,9 @@ TOP_TESTS := regs desc_err axi_err abort irq long_one_root short_one_root long_t
 	perf_budget perf_third_ready perf_abort
 TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
-ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%)
+DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge
+ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%) \
+	$(DET_TESTS:%=det_%)
 TOP_SIM = $(call sim_run,dv/tb/tb.f,tb,$(SEED),)
 
 test:
@@ -69,6 +71,15 @@ $(RESULTS)/reset_%.run:
 
 $(RESULTS)/vl_%.run:
 	$(call record,vl_$*,$(PYTHON) dv/run_case.py $* --seed 2)
+
+# detector corner cases: records against the fixed-point model, detections against the case and the float model
+$(RESULTS)/det_%.run:
+	$(call record,det_$*,$(PYTHON) dv/det_check.py det_$* --seed $(SEED) --sim-cmd "$(TOP_SIM)")
+
+# accuracy: measured on the block in the simulator against the floating-point model, fixed seeds, outside CI
+accuracy:
+	@$(tools_check) || { echo "simulator missing"; exit 1; }
+	$(PYTHON) dv/accuracy.py --seed 1 --jobs $(JOBS) --sim-cmd "$(call sim_run,dv/tb/tb.f,tb,{seed},)"
 
 # mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
