@@ -25,7 +25,8 @@ DIRECTED = ("regs", "desc_err", "axi_err", "abort", "irq")
 # tests of rings, errors and resets that play a case with checks of their own
 CASE_TESTS = {"ring_full": "err_ring", "queue_full": "err_queue", "err_desc": "err_desc", "err_axi": "err_axi",
               "err_lanes": "err_streams", "err_stall": "err_streams", "err_sparse": "err_sparse",
-              "err_reset": "err_reset", "err_overlap": "err_overlap"}
+              "err_reset": "err_reset", "err_overlap": "err_overlap",
+              "overrun": "err_overrun"}
 SUBFRAME_SAMPLES = 30720
 CLOSING = re.compile(r"^(\d+) passed, (\d+) failed\s*$")
 

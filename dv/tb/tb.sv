@@ -349,6 +349,9 @@ module tb;
   // report rings, errors, resets and interrupts
   ykp_tb_errors u_errors ();
 
+  // transform backlog made inside the bench
+  ykp_tb_overrun u_overrun ();
+
   // irq is low in reset
   a_irq_in_reset :
   assert property (@(posedge clk) !rst_n && reset_clocked |-> irq == '0)
@@ -1521,6 +1524,7 @@ module tb;
       "err_reset": u_errors.test_reset();
       "err_desc", "err_axi", "err_lanes", "err_stall", "err_sparse", "err_overlap":
       u_errors.test_case_checked(test_name);
+      "overrun": u_overrun.test_overrun();
       default: check_fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -7,5 +7,6 @@ ykp_tb_apb_host.sv
 ykp_tb_watchdog.sv
 ykp_tb_perf_mon.sv
 ykp_tb_errors.sv
+ykp_tb_overrun.sv
 ykp_tb_cover.sv
 tb.sv
