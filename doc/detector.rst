@@ -49,7 +49,7 @@ Sequence per root
      - moves the boundary generator of the upper lane to the window that holds point M/2, one boundary per cycle
    * - pass
      - M/2 + 7
-     - reads the PDP (words 0 to M/2−1 in order), then ``buf_free``
+     - reads the PDP (words M/2−G to M/2−1, then 0 to M/2−G−1), then ``buf_free``
    * - noise
      - 34
      - noise quotient and group threshold
@@ -74,6 +74,8 @@ A point p reaches the group threshold when 256·p·C ≥ A·N, that is p ≥ (A/
 Windows
 ~~~~~~~
 
+Every window starts G = 2 points before its shift position, for both sequence lengths. This keeps a UE with a delay near zero, whose interpolated peak can fall in the point before its shift position, in its own window. The guard is applied as a rotation of the profile: the window partition, the window table, the peak search and the sidelobe rule below act on the rotated profile p'(m) = p((m − G) mod M), m = 0 to M−1, so rotated point m is PDP point (m − G) mod M. The pass reads rotated word w (rotated points w and w + M/2) from PDP word (w − G) mod M/2, with the two points of the word swapped when w < G. Noise, total, the largest point and the group threshold do not depend on the order of the points.
+
 For an occasion with cyclic shift Ncs, the shifts per root are S = floor(NZC/Ncs), computed by a restoring division of NZC by Ncs with one quotient bit per cycle, and S = 1 when Ncs = 0. The root at position r of the root list owns preambles r·S + v. Only windows v with r·S + v < 64 are tracked: W = 0 when r·S ≥ 64, otherwise W = min(S, 64 − r·S).
 
 Window positions are scaled from the sequence to the PDP by the constant K = round(2^16·M/NZC), which is 79,987 for the long and 120,699 for the short length. For 0 ≤ X ≤ NZC the scaled position in sixteenths of a point is Q(X) = floor((X·K + 2048) / 4096), and the first point at or after it is B(X) = floor((Q(X) + 15) / 16), so Q(NZC) = 16·M and B(NZC) = M. With X(v) = NZC − v·Ncs:
@@ -91,9 +93,11 @@ Window positions are scaled from the sequence to the PDP by the constant K = rou
      - B(X(v)) to B(X(v−1)) − 1
      - Q(X(v))
 
-The windows tile the PDP in the order 0, then points that belong to no tracked window, then W−1 down to 1. No window wraps around the end of the PDP, and every window holds at least one point. Points outside the tracked windows still count for the noise and the largest point.
+From here on, point indices (the window points, the peak position n and the neighbour peak position n') are rotated points. The windows tile the rotated profile in the order 0, then points that belong to no tracked window, then W−1 down to 1. No window wraps around the end of the rotated profile, and every window holds at least one point. Points outside the tracked windows still count for the noise and the largest point.
 
-The peak of a window is its largest point; among equal points the one with the smallest index is the peak. Its neighbours are the points before and after it in the cyclic PDP, whichever window they fall in: point M−1 is the left neighbour of point 0, and point 0 the right neighbour of point M−1.
+The peak of a window is its largest point; among equal points the one with the smallest index is the peak. Its neighbours are the points before and after it in the cyclic rotated profile, whichever window they fall in: point M−1 is the left neighbour of point 0, and point 0 the right neighbour of point M−1. The cyclic distance d of the sidelobe rule is the same in either numbering.
+
+A UE whose delay exceeds the window length less the guard, Ncs·M/NZC − G points, is reported on the next shift, as is a UE whose delay exceeds the window length.
 
 Window decision
 ~~~~~~~~~~~~~~~
@@ -115,7 +119,7 @@ With left neighbour l, peak q and right neighbour r, the interpolation uses the 
 - c = +8 when Δ > 0 and D ≤ 0, c = −8 when Δ < 0 and D ≤ 0;
 - otherwise c = sign(Δ)·min(8, floor((16·abs(Δ) + D) / (2·D))), which is 8·Δ/D rounded half away from zero and limited to half a point.
 
-The quotient comes from a pipelined restoring divider (a saturation test and three quotient bits). The timing advance in sixteenths is 16·n − Q(X(v)) + c for v ≥ 1 and 16·n + c for window 0, clamped below at 0. It is reported as unsigned 12.4 and never exceeds 16,383.
+The quotient comes from a pipelined restoring divider (a saturation test and three quotient bits). With n the rotated position of the peak, the timing advance in sixteenths is 16·n − Q(X(v)) + c − 16·G for v ≥ 1 and 16·n + c − 16·G for window 0, clamped below at 0. The guard term returns the advance to the shift position, so a UE with zero delay reports about 0 rather than 2 points. An interpolated peak less than G points after the start of its window gives a negative value, which the clamp reports as 0. The timing advance is reported as unsigned 12.4 and never exceeds 16,383.
 
 Records
 ~~~~~~~

@@ -39,6 +39,7 @@ module ykp_det
   det_state_e state_q;
   logic [StepW-1:0] step_q;
   logic [WordAddrW-1:0] word_q;
+  logic [WordAddrW-1:0] addr_q;
   logic [WindowCountW-1:0] read_q;
 
   // root and occasion configuration, taken at accept
@@ -245,6 +246,7 @@ module ykp_det
       state_q <= DetIdle;
       step_q <= '0;
       word_q <= '0;
+      addr_q <= '0;
       read_q <= '0;
       buf_free_q <= 1'b0;
       slot_free_q <= 1'b0;
@@ -262,10 +264,12 @@ module ykp_det
         end
         DetSeek: begin
           word_q <= '0;
+          addr_q <= WordAddrW'(half_points - BoundW'(GuardPoints));
           if (!seek_step) state_q <= DetPass;
         end
         DetPass: begin
           word_q <= word_q + 1'b1;
+          addr_q <= (BoundW'(addr_q) == half_points - 1'b1) ? '0 : addr_q + 1'b1;
           step_q <= '0;
           if (BoundW'(word_q) == half_points - 1'b1) state_q <= DetDrain;
         end
@@ -305,13 +309,20 @@ module ykp_det
     end
   end
 
-  // pdp reads, one word of two points per cycle
+  // pdp reads, one word of two points per cycle; word_q counts the rotated words and addr_q
+  // trails it by the guard, so the first words come from the end of the buffer with their
+  // halves swapped
+  logic rd_swap;
+  pdp_t [1:0] rd_data;
+
   assign pdp_rd.en = (state_q == DetPass);
   assign pdp_rd.cell_id = job_q.cell_id;
   assign pdp_rd.buffer = job_q.pdp_buf;
-  assign pdp_rd.addr = word_q;
+  assign pdp_rd.addr = addr_q;
+  assign rd_swap = (word_q < WordAddrW'(GuardPoints));
 
   logic [PdpRdLat-1:0] rd_valid_q;
+  logic [PdpRdLat-1:0] rd_swap_q;
   logic [PdpRdLat-1:0] rd_first_q;
   logic [PdpRdLat-1:0] rd_last_q;
   logic [PdpRdLat-1:0][WordAddrW-1:0] rd_word_q;
@@ -331,14 +342,17 @@ module ykp_det
     end
   end
 
+  assign rd_data = rd_swap_q[PdpRdLat-1] ? {pdp_rd.rdata[0], pdp_rd.rdata[1]} : pdp_rd.rdata;
+
   always_ff @(posedge clk) begin
+    rd_swap_q <= {rd_swap_q[PdpRdLat-2:0], rd_swap};
     rd_first_q <= {rd_first_q[PdpRdLat-2:0], (word_q == '0)};
     rd_last_q <= {rd_last_q[PdpRdLat-2:0], (BoundW'(word_q) == half_points - 1'b1)};
     rd_word_q <= {rd_word_q[PdpRdLat-2:0], word_q};
     point_first_q <= rd_first_q[PdpRdLat-1];
     point_last_q <= rd_last_q[PdpRdLat-1];
     point_word_q <= rd_word_q[PdpRdLat-1];
-    point_q <= pdp_rd.rdata;
+    point_q <= rd_data;
   end
 
   // noise, largest point and sum of the points below the pre-threshold
@@ -351,8 +365,8 @@ module ykp_det
   logic [1:0] below;
 
   always_ff @(posedge clk) begin
-    below[0] <= ({1'b0, pdp_rd.rdata[0]} < limit_q);
-    below[1] <= ({1'b0, pdp_rd.rdata[1]} < limit_q);
+    below[0] <= ({1'b0, rd_data[0]} < limit_q);
+    below[1] <= ({1'b0, rd_data[1]} < limit_q);
   end
 
   always_ff @(posedge clk) begin

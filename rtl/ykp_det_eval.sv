@@ -34,6 +34,7 @@ module ykp_det_eval
   localparam int unsigned SideW = FactorW + PdpW;
   localparam int unsigned DistW = PointW + 1;
   localparam int unsigned AdvW = TaW + 2;
+  localparam sixteenth_t GuardStart = SixteenthW'(16 * GuardPoints);
 
   // delay line of the window fields
   logic [Lat-1:0] valid_q;
@@ -50,7 +51,7 @@ module ykp_det_eval
   always_ff @(posedge clk) begin
     index_q <= {index_q[Lat-2:0], in_index};
     peak_q <= {peak_q[Lat-2:0], in_window.peak};
-    start_q <= {start_q[Lat-2:0], in_window.start};
+    start_q <= {start_q[Lat-2:0], in_window.start + GuardStart};
     position_late_q <= {position_late_q[Lat-2:0], in_window.position};
   end
 
@@ -165,7 +166,7 @@ module ykp_det_eval
     detect_q  <= {detect_q[Lat-DetectLat-3:0], detect_s6};
   end
 
-  // timing advance from the window start, refined by the interpolation
+  // timing advance from the window start less the guard, refined by the interpolation
   logic signed [CorrW-1:0] correction;
   logic signed [ AdvW-1:0] advance;
 

@@ -13,6 +13,9 @@ package ykp_det_pkg;
   localparam int unsigned SixteenthW = 15;
   localparam int unsigned BoundW = PointW + 1;
 
+  // every window starts this many points before its shift position
+  localparam int unsigned GuardPoints = 2;
+
   // evaluation
   localparam int unsigned CorrW = 5;
   localparam int unsigned CountPtsW = PointW + 1;

@@ -72,6 +72,37 @@ module ykp_det_chk
   assert property (@(posedge clk) disable iff (!rst_n) pdp_rd.en |-> busy_q && root_q)
   else $error("pdp read without a root");
 
+  // a pass reads every word once, starting the guard before the end of the buffer
+  logic [  WordAddrW:0] half_words;
+  logic [WordAddrW-1:0] guard_word;
+  logic [WordAddrW-1:0] next_word_q;
+  logic [  WordAddrW:0] pass_reads_q;
+
+  assign half_words = job_q.short_seq ? (WordAddrW + 1)'(FftShort / 2) :
+      (WordAddrW + 1)'(FftLong / 2);
+  assign guard_word = WordAddrW'(half_words - (WordAddrW + 1)'(GuardPoints));
+
+  always_ff @(posedge clk) begin
+    next_word_q <= ({1'b0, pdp_rd.addr} == half_words - 1'b1) ? '0 : pdp_rd.addr + 1'b1;
+    if (!rst_n || !pdp_rd.en) pass_reads_q <= '0;
+    else pass_reads_q <= pass_reads_q + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pdp_rd.en
+  ) |-> pdp_rd.addr == guard_word)
+  else $error("pass does not start at the guard word");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pdp_rd.en && $past(
+      pdp_rd.en
+  ) |-> pdp_rd.addr == next_word_q)
+  else $error("pdp reads out of cyclic order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      pdp_rd.en
+  ) |-> pass_reads_q == half_words)
+  else $error("pass did not read each word once");
+
   // releases
   assert property (@(posedge clk) disable iff (!rst_n) releases.buf_free |-> buf_pending_q)
   else $error("buf_free without a root whose buffer is held");
