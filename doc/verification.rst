@@ -47,7 +47,7 @@ A case is a JSON object with ``seed``, ``subframes``, ``input_rms``, ``noise`` a
    * - ``long_two_ues``
      - two UEs on one root (shifts 2 and 9), one with a second tap, two roots, Ncs 26
    * - ``long_straddle``
-     - a delay of 15.7 samples that puts the peak on the boundary of two windows, so both report
+     - a delay of 15.7 samples that puts the peak on the boundary of two windows; with the window guard the UE is reported on the earlier shift with a timing advance of 0
    * - ``long_ncs0_two_reps``
      - Ncs 0 (one window per root), two repetitions, two roots, a UE at −3 dB on the second root
    * - ``two_cells``

@@ -57,7 +57,8 @@ def random_occasion(rng, noise_only):
             if (root_pos, v) in used or root_pos * shifts >= 64:
                 continue
             used.add((root_pos, v))
-            delay = float(rng.random() * max(window - 2.0, 0.5) * decimated)
+            # delays stay two points inside the reportable range, which the window guard shortens
+            delay = float(rng.random() * max(window - 2.0 - fixed.WINDOW_GUARD, 0.5) * decimated)
             taps = [[0.0, 0.0]] if rng.random() < 0.7 else [[0.0, 0.0], [float(rng.integers(5, 60)), -6.0]]
             snr = float(rng.uniform(-8.0, 10.0))
             ues.append({"desc": 0, "root_pos": root_pos, "v": v, "delay": delay,

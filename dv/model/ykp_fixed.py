@@ -354,6 +354,7 @@ def root_bins(root, nzc, m):
 
 
 PDP_MAX = (1 << 32) - 1
+TA_MAX = (1 << 14) - 1
 
 
 def correlate_root(spectra, exponents, root, log2m):
@@ -377,6 +378,10 @@ def correlate_root(spectra, exponents, root, log2m):
 
 
 # detector
+
+# points by which every window starts ahead of its shift position
+WINDOW_GUARD = 2
+
 
 def window_constant(nzc, m):
     return round_half_away_int(65536.0 * m / nzc)
@@ -437,7 +442,10 @@ def interpolation(left, peak, right):
 
 
 def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
-    """Noise and detections (preamble v index, point, peak, timing advance in sixteenths) of one root."""
+    """Noise and detections (preamble v index, point, peak, timing advance in sixteenths) of one root.
+
+    The windows, peaks, neighbours and timing advance work on the rotated profile, whose point m is
+    physical point m - WINDOW_GUARD; the reported point is the physical one."""
     m = pdp.size
     noise_sum, count = noise_terms(pdp, total, regs["PRE_THRESH"])
     noise = noise_sum // count if count else 0
@@ -447,11 +455,12 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
     shifts, table = windows(nzc, m, ncs, root_pos)
     if not table:
         return noise, []
+    rotated = np.roll(pdp, WINDOW_GUARD)
     peaks = []
     for v, first, stop, start16 in table:
-        segment = pdp[first:stop]
+        segment = rotated[first:stop]
         point = first + int(np.argmax(segment))
-        peaks.append((v, point, int(pdp[point]), start16))
+        peaks.append((v, point, int(rotated[point]), start16))
     count_windows = len(peaks)
     limit = scaled_position(ncs, nzc, m)
     found = []
@@ -470,8 +479,9 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
                     rejected = True
         if rejected:
             continue
-        correction = interpolation(pdp[(point - 1) % m], peak, pdp[(point + 1) % m])
-        advance = 16 * point - start16 + correction
-        advance = max(advance, 0)
-        found.append({"v": v, "preamble": root_pos * shifts + v, "point": point, "peak": peak, "ta": advance})
+        correction = interpolation(rotated[(point - 1) % m], peak, rotated[(point + 1) % m])
+        advance = 16 * point - start16 + correction - 16 * WINDOW_GUARD
+        advance = min(max(advance, 0), TA_MAX)
+        found.append({"v": v, "preamble": root_pos * shifts + v, "point": (point - WINDOW_GUARD) % m, "peak": peak,
+                      "ta": advance})
     return noise, found

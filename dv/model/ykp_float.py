@@ -11,6 +11,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import ykp_common as common  # noqa: E402
 
+# points by which every window starts ahead of its shift position
+WINDOW_GUARD = 2
+
 
 def occasion_spectra(streams, cell, desc):
     """Occupied bins Y[rep][antenna][k] of the ideally decimated capture, or None if not captured."""
@@ -84,7 +87,9 @@ def interpolate(left, centre, right):
 def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
     """Window detections of one root: noise and a list of (v, peak index, peak power, offset in points).
 
-    thresh_b is in the units of pdp; the register THRESH_B is in fixed-point PDP units, so it is not used."""
+    Every window starts WINDOW_GUARD points ahead of its shift position, so the search runs on the rotated
+    profile and the offset drops the guard again. thresh_b is in the units of pdp; the register THRESH_B
+    is in fixed-point PDP units, so it is not used."""
     m = pdp.size
     noise = noise_estimate(pdp, regs["PRE_THRESH"] / 256.0)
     threshold_a = noise * regs["THRESH_A"] / 256.0
@@ -93,11 +98,12 @@ def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
         return noise, []
     shifts, spans, length = window_geometry(nzc, m, ncs, root_pos)
     starts = [start for start, _ in spans]
+    rotated = np.roll(pdp, WINDOW_GUARD)
     peaks = []
     for v, (start, end) in enumerate(spans):
         index = np.arange(int(np.ceil(start)), int(np.ceil(end)))
-        best = int(index[np.argmax(pdp[index])])
-        peaks.append((v, best, float(pdp[best])))
+        best = int(index[np.argmax(rotated[index])])
+        peaks.append((v, best, float(rotated[best])))
 
     detections = []
     for v, best, power in peaks:
@@ -113,9 +119,9 @@ def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
                     phantom = True
         if phantom:
             continue
-        delta = interpolate(pdp[(best - 1) % m], pdp[best], pdp[(best + 1) % m])
-        offset = max(best - starts[v] + delta, 0.0)
-        detections.append((v, best, power, offset))
+        delta = interpolate(rotated[(best - 1) % m], rotated[best], rotated[(best + 1) % m])
+        offset = max(best - starts[v] + delta - WINDOW_GUARD, 0.0)
+        detections.append((v, (best - WINDOW_GUARD) % m, power, offset))
     return noise, detections
 
 
