@@ -67,3 +67,29 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - Four descriptor slots per cell, at most two occasions per cell in processing, and a third ready occasion expires the oldest.
      - top-level tests ``perf_isolation_w1`` (every record of both cells against the model) and ``perf_third_ready``
+   * - DR-12
+     - Found by the top-level tests after the review: each window starts exactly at its shift position, so a UE at zero delay, which is common in small cells, has its interpolated peak or a spill of −4.7 to −13 dB in the last point of the previous window. Long, Ncs 26, shift 4, zero delay: only preamble 5 is reported, with a timing advance of 31.7 points. Short, Ncs 10, shift 0: preambles 0 and 1.
+     - high
+     - Every window starts G = 2 points before its shift position, and the timing advance is taken back by G points with a clamp at 0. The change was reviewed as the rows below show.
+     - top-level tests ``det_window_edge``, ``det_straddle``, ``det_short``
+   * - DR-13
+     - Review of DR-12: short, Ncs 10, shift 8, zero delay: point 106 of window 9 lies 2.66 points before the peak, at the first sidelobe (−13.3 dB), so with G = 2 only the sidelobe rule rejects it, and only with a ratio below 13.2 dB.
+     - medium
+     - None in the design: G = 3 for the short sequence would leave Ncs 2 only 0.68 points of range. The limit is stated in the detector section of the datapath specification (``SIDELOBE`` below 13 dB for short sequences; the reset value is 10 dB).
+     - none yet
+   * - DR-14
+     - Review of DR-12: Ncs·M/NZC below G + 1 points (long Ncs 1 and 2, short Ncs 1). Long, Ncs 1, shift 5, zero delay: preamble 4 is reported; shift 0: the UE is missed.
+     - low
+     - None: these values are outside the configuration tables but inside the descriptor's valid range. The limit is stated in the detector section.
+     - none yet
+   * - DR-15
+     - Review of DR-12: the first statement of the consequence said that a delay beyond the window less the guard goes to the next shift. For shift 0 it falls in the untracked points and is not reported; with Ncs 0 the timing advance clamps to 0.
+     - low
+     - The detector section states each case.
+     - ``det_straddle`` (a UE on shift 0 near its window end)
+   * - DR-16
+     - Review of DR-12: the guard costs 1.56 µs of delay range for the long sequence and 1.04 µs for the short one; short Ncs 2 loses 54 % of its range (288 m to 131 m of radius).
+     - medium
+     - Accepted as the price of detecting UEs at zero delay; the cost is stated in the detector section.
+     - none (a limit, not a test)
+

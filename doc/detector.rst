@@ -97,7 +97,12 @@ From here on, point indices (the window points, the peak position n and the neig
 
 The peak of a window is its largest point; among equal points the one with the smallest index is the peak. Its neighbours are the points before and after it in the cyclic rotated profile, whichever window they fall in: point M−1 is the left neighbour of point 0, and point 0 the right neighbour of point M−1. The cyclic distance d of the sidelobe rule is the same in either numbering.
 
-A UE whose delay exceeds the window length less the guard, Ncs·M/NZC − G points, is reported on the next shift, as is a UE whose delay exceeds the window length.
+The guard sets the limits of the method:
+
+- A UE on shift v ≥ 1 whose delay exceeds the window length less the guard, Ncs·M/NZC − G points, is reported on shift v − 1 with a timing advance near 0. A UE on shift 0 beyond that delay falls in the points that no tracked window holds and is not reported. With Ncs 0 a delay beyond M − G points is reported with a timing advance of 0.
+- The guard costs 1.56 µs of delay range for the long sequence and 1.04 µs for the short one, which is half of the range at short Ncs 2 (3.68 points less 2).
+- With Ncs·M/NZC below G + 1 points (long Ncs 1 and 2, short Ncs 1, which the configuration tables do not use) a UE at zero delay can be reported on the neighbouring shift or not at all.
+- For the short sequence the first sidelobe of a UE at zero delay (−13.3 dB) can still fall in the previous window, so the rule below rejects it only with ``SIDELOBE`` below 13 dB (the reset value is 10 dB).
 
 Window decision
 ~~~~~~~~~~~~~~~
