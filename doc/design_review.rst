@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. The last column names the test or run that covers the row, or says that none does yet.
+The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. The last column names the test or run that covers the row, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
