@@ -8,7 +8,7 @@ BUILD := build
 PYTHON ?= python3
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang elab test test-run synth mutants accuracy clean
+.PHONY: all lint lint-verilator lint-slang elab test synth mutants accuracy coverage formal clean
 
 all: lint test elab
 
@@ -102,7 +102,6 @@ COVERAGE_TESTS = $(foreach t,$(TOP_TESTS),--top "top_$(t)=$(t) --seed $(SEED)") 
 	$(foreach t,$(TOP_RESET_TESTS),--top "reset_$(t)=$(t) --seed 3 --tag _reset --plusarg +reset_after=161700") \
 	$(foreach t,$(VERILATOR_TESTS),--top "vl_$(t)=$(t) --seed 2")
 
-.PHONY: coverage formal
 
 coverage:
 	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS)
