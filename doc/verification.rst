@@ -203,6 +203,8 @@ Results
      - a single peak at every delay, timing advance within 0.19 samples of the true delay and within 0.02 samples between the models, power within 0.05 dB between the models, 2.6 dB between the best and worst delay in both
    * - top-level testbench, seed 1, every case above and 24 random cases (``--random`` 1 to 8, 10 to 20, 29, 35, 38, 44 and 53)
      - every record equal to the fixed-point model under its mask, none missing or extra
+   * - ``make accuracy``, seed 1, 2,729 occasions in 40 batches on the block, with the window guard
+     - records equal to the fixed-point model in all 40 batches; 0 false alarms in 20,037 noise-only windows; detected set equal to the floating-point model on 1,988 of 2,000 occasions (99.40 %); power off by more than 0.2 dB on 8 of 4,708 detections, at most 0.33 dB (target missed); timing advance within 0.07 samples; 377 s on 8 cores
    * - ``make coverage``, seed 1, the 38 tests of the Makefile's lists under Verilator
      - lines 4,930 of 4,981 (98.98 %), branches 3,346 of 3,400 (98.41 %), no exclusions; every file at least 92.0 % of its lines and 88.2 % of its branches (``ykp_sched_occ.sv``); 23 of 25 cover points hit, ``c_status_overrun`` and ``c_irq_overrun`` missed because no test leaves a half in the transform when its next capture starts, so the target fails; 699 s on 8 cores shared with other jobs, of which 247 s is the testbench build
    * - ``make formal``
