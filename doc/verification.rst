@@ -195,11 +195,11 @@ Results
      - every output bit exact
    * - ``decim``, seeds 1 to 7, both simulators
      - every output bit exact and within its delay bound; the delay is 37 to 63 cycles at ratio 24 and 28 to 60 at ratio 16
-   * - ``ykp_accuracy.py --occasions 2000 --noise-only 700``
+   * - ``ykp_accuracy.py --occasions 2000 --noise-only 700``, models without the window guard
      - detected sets equal on 1,981 of 2,000 occasions (99.05 %); over the 4,793 common detections the power differs by +0.04 dB on average and by more than 0.2 dB on 6 weak detections (largest 0.35 dB), the timing advance by at most 0.07 samples; no false alarm in 19,148 noise-only windows
-   * - ``ykp_accuracy.py --occasions 0 --noise-only 800 --seed 2``
+   * - ``ykp_accuracy.py --occasions 0 --noise-only 800 --seed 2``, models without the window guard
      - no false alarm of the fixed-point model in 23,825 noise-only windows
-   * - ``ykp_accuracy.py --delay-sweep 40``
+   * - ``ykp_accuracy.py --delay-sweep 40``, models without the window guard
      - a single peak at every delay, timing advance within 0.19 samples of the true delay and within 0.02 samples between the models, power within 0.05 dB between the models, 2.6 dB between the best and worst delay in both
    * - top-level testbench, seed 1, every case above and 24 random cases (``--random`` 1 to 8, 10 to 20, 29, 35, 38, 44 and 53)
      - every record equal to the fixed-point model under its mask, none missing or extra
