@@ -205,7 +205,7 @@ Results
      - every record equal to the fixed-point model under its mask, none missing or extra
    * - ``make accuracy``, seed 1, 2,729 occasions in 40 batches on the block, with the window guard
      - records equal to the fixed-point model in all 40 batches; 0 false alarms in 20,037 noise-only windows; detected set equal to the floating-point model on 1,988 of 2,000 occasions (99.40 %); power off by more than 0.2 dB on 8 of 4,708 detections, at most 0.33 dB (target missed); timing advance within 0.07 samples; 377 s on 8 cores
-   * - ``make coverage``, seed 1, the 38 tests of the Makefile's lists under Verilator
-     - lines 4,930 of 4,981 (98.98 %), branches 3,346 of 3,400 (98.41 %), no exclusions; every file at least 92.0 % of its lines and 88.2 % of its branches (``ykp_sched_occ.sv``); 23 of 25 cover points hit, ``c_status_overrun`` and ``c_irq_overrun`` missed because no test leaves a half in the transform when its next capture starts, so the target fails; 699 s on 8 cores shared with other jobs, of which 247 s is the testbench build
+   * - ``make coverage``, seed 1, the tests of the Makefile's lists under Verilator, run by the CI script on a clean clone
+     - lines 4,949 of 4,994 (99.10 %), branches 3,360 of 3,412 (98.48 %), no exclusions; 25 of 25 cover points hit; 253 s on 8 cores
    * - ``make formal``
      - ``ykp_sched_deficit`` proved (PDR); ``ykp_rpt_seq`` task ``bmc`` passed to depth 20, task ``cover`` reached all 5 cover statements within depth 32; 180 s
