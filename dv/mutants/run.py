@@ -35,21 +35,16 @@ def project_files():
 
 
 def prepare(row):
+    """A fresh copy of the project, with the row's fault applied unless the row names no line."""
     copy = WORK / row["id"]
-    if row.get("line") is None:
-        if copy.exists():
-            shutil.rmtree(copy)
-        for name in project_files():
-            target = copy / name
-            target.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(ROOT / name, target)
-        return copy, None
     if copy.exists():
         shutil.rmtree(copy)
     for name in project_files():
         target = copy / name
         target.parent.mkdir(parents=True, exist_ok=True)
         shutil.copy2(ROOT / name, target)
+    if row.get("line") is None:
+        return copy, None
     path = copy / row["file"]
     text = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
