@@ -289,8 +289,18 @@ Each cell c has a register block at 0x100 (cell 0) and 0x200 (cell 1). Offsets b
      - RO, write clears
      - 0
      - occasions ended by budget, half reclaim or the processing limit
+   * - 0x6C
+     - ``GUARD``
+     - RW
+     - 2
+     - [1:0] window guard in points, 0 to 3 (the detector section of the datapath specification gives its use)
+   * - 0x70
+     - ``CNT_FFT_SAT``
+     - RO, write clears
+     - 0
+     - antenna blocks of the cell whose forward transform saturated at least one value
 
-``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH`` and ``BUDGET`` are sampled into the occasion in the cycle its descriptor fetch is started, so a write affects only descriptors fetched after it. ``WEIGHT`` takes effect at the scheduler's next replenishment.
+``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET`` and ``GUARD`` are sampled into the occasion in the cycle its descriptor fetch is started, so a write affects only descriptors fetched after it. ``WEIGHT`` takes effect at the scheduler's next replenishment.
 
 Descriptor ring
 ---------------

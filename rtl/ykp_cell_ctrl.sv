@@ -376,6 +376,7 @@ module ykp_cell_ctrl
           cfg_q[s].sidelobe   <= sidelobe;
           cfg_q[s].pre_thresh <= pre_thresh;
           cfg_q[s].budget     <= budget;
+          cfg_q[s].guard      <= GuardW'(2);
         end
         if (write_slot && beat_q == '0) begin
           cfg_q[s].start_subframe <= beat_data[15:0];

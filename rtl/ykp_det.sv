@@ -726,6 +726,6 @@ module ykp_det
   logic unused_fields;
   assign unused_fields = ^{job_q.kind, lane_bound[0], accept_cfg.budget, accept_cfg.root_count,
                            accept_cfg.two_reps, accept_cfg.short_seq, accept_cfg.freq_shift,
-                           accept_cfg.cp_length, accept_cfg.sample_offset};
+                           accept_cfg.cp_length, accept_cfg.sample_offset, accept_cfg.guard};
 
 endmodule

@@ -115,7 +115,8 @@ module ykp_fe_cell
   // tag, thresholds and detection settings are not used here
   logic unused_cfg;
   assign unused_cfg = ^{arm_cfg.tag, arm_cfg.ncs, arm_cfg.root_count, arm_cfg.thresh_a,
-                        arm_cfg.thresh_b, arm_cfg.sidelobe, arm_cfg.pre_thresh, arm_cfg.budget};
+                        arm_cfg.thresh_b, arm_cfg.sidelobe, arm_cfg.pre_thresh, arm_cfg.budget,
+                        arm_cfg.guard};
 
   assign arm_ready = rst_n && !armed_q && !cell_abort;
   assign arm_take = arm_valid && arm_ready;

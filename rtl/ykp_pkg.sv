@@ -65,6 +65,8 @@ package ykp_pkg;
   localparam int unsigned TaW = 16;
   localparam int unsigned SeqW = 16;
   localparam int unsigned CountW = 16;
+  localparam int unsigned GuardW = 2;
+  localparam int unsigned EnergyLenW = 6;
 
   typedef logic [CellW-1:0] cell_t;
   typedef logic [AntW-1:0] ant_t;
@@ -105,6 +107,7 @@ package ykp_pkg;
     logic [FactorW-1:0] sidelobe;
     logic [FactorW-1:0] pre_thresh;
     logic [BudgetW-1:0] budget;
+    logic [GuardW-1:0] guard;
   } occ_cfg_t;
 
   // capture outcome reported by the front end
@@ -132,6 +135,7 @@ package ykp_pkg;
     logic rep;
     logic short_seq;
     logic [NumAntennas-1:0][SampleW-1:0] peak;
+    logic [NumAntennas-1:0][EnergyLenW-1:0] energy_len;
   } fft_job_t;
 
   typedef struct packed {
