@@ -18,11 +18,10 @@ module ykp_rpt_seq
 
   localparam int unsigned QueueRamDepth = 2;
   localparam int unsigned QueueDepth = QueueRamDepth + 2;
-  localparam int unsigned MaxOutstanding = 2;
   localparam int unsigned RingLog2 = 2;
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam int unsigned OutW = 4;
-  localparam int unsigned InFlightMax = QueueDepth + MaxOutstanding + 4;
+  localparam int unsigned InFlightMax = QueueDepth + 5;
 
   ykp_rec_if rec ();
   ykp_rpt_ctl_if ctl ();
@@ -44,8 +43,7 @@ module ykp_rpt_seq
   logic axi_bready;
 
   ykp_rpt #(
-      .QueueRamDepth (QueueRamDepth),
-      .MaxOutstanding(MaxOutstanding)
+      .QueueRamDepth(QueueRamDepth)
   ) u_rpt (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -112,6 +110,8 @@ module ykp_rpt_seq
       ctl.ring_base[c] = AxiAddrW'(c) << 12;
       ctl.ring_log2[c] = RingLog2W'(RingLog2);
       ctl.rd_index[c]  = rd_index_q[c];
+      // an abort would rewrite the summary status bits that carry the production number here
+      ctl.cell_abort[c] = 1'b0;
     end
   end
 
@@ -140,6 +140,7 @@ module ykp_rpt_seq
 
   // counters of the checks
   logic [NumCells-1:0][SeqW-1:0] answered_q;
+  logic [NumCells-1:0][SeqW-1:0] okay_q;
   logic [NumCells-1:0][SeqW-1:0] drops_q;
   logic [NumCells-1:0][SeqW-1:0] last_number_q;
   logic [NumCells-1:0] any_written_q;
@@ -152,6 +153,7 @@ module ykp_rpt_seq
     if (!rst_n) begin
       produced_q <= '0;
       answered_q <= '0;
+      okay_q <= '0;
       drops_q <= '0;
       issued_q <= '0;
       rd_index_q <= '0;
@@ -163,6 +165,7 @@ module ykp_rpt_seq
         produced_q[c] <= produced_q[c] + SeqW'(det_valid && det_cell == cell_t'(c))
             + SeqW'(host_take && host_cell == cell_t'(c));
         answered_q[c] <= answered_q[c] + SeqW'(b_take && axi_bid == cell_t'(c));
+        okay_q[c] <= okay_q[c] + SeqW'(b_take && axi_bid == cell_t'(c) && axi_bresp == 2'b00);
         drops_q[c] <= drops_q[c] + SeqW'(ctl.dropped[c]);
         issued_q[c] <= issued_q[c] + OutW'(aw_take && axi_awid == cell_t'(c))
             - OutW'(b_take && axi_bid == cell_t'(c));
@@ -222,7 +225,12 @@ module ykp_rpt_seq
           ap_conserved :
           assert (produced_q[c] == answered_q[c] + drops_q[c] + SeqW'(ctl.dropped[c]));
         end
-        ap_wr_index : assert (ctl.wr_index[c] == answered_q[c]);
+        ap_wr_index : assert (ctl.wr_index[c] == okay_q[c]);
+        ap_one_outstanding : assert (issued_q[c] <= OutW'(1));
+        if (axi_awvalid && axi_awid == cell_t'(c)) begin
+          ap_write_slot :
+          assert (axi_awaddr == ctl.ring_base[c] + (AxiAddrW'(ctl.wr_index[c][RingLog2-1:0]) << 5));
+        end
         ap_accounted : assert (produced_q[c] - answered_q[c] - drops_q[c] <= SeqW'(InFlightMax));
         ap_stage_bound : assert (u_rpt.g_cell[c].u_cell.stage_level_q <= 2'd2);
         ap_ram_bound : assert (32'(u_rpt.g_cell[c].u_cell.ram_level_q) <= 32'(QueueRamDepth));

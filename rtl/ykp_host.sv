@@ -119,6 +119,7 @@ module ykp_host
   assign arm.arm_cfg = arm_cfg;
   assign arm.cell_abort = aborting;
   assign sched.cell_abort = aborting;
+  assign rpt.cell_abort = aborting;
 
   for (genvar c = 0; c < NumCells; c++) begin : g_release
     assign slot_free[c] = slot_release.slot_free && slot_release.slot_cell == cell_t'(c);

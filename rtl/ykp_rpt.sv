@@ -1,8 +1,7 @@
 module ykp_rpt
   import ykp_pkg::*;
 #(
-    parameter int unsigned QueueRamDepth  = 64,
-    parameter int unsigned MaxOutstanding = 4
+    parameter int unsigned QueueRamDepth = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +32,7 @@ module ykp_rpt
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam int unsigned QueueOutDepth = 2;
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam int unsigned StatusW = $bits(occ_status_e);
 
   // intake registers
   logic enable_q;
@@ -60,9 +60,20 @@ module ykp_rpt
     end
   end
 
+  // a summary that arrives while its cell is aborting reports the abort, even when the occasion
+  // had already ended with status complete
+  record_t det_rec;
+  always_comb begin
+    det_rec = rec.det_rec;
+    if (rec.det_rec.rec_type == RecSummary && ctl.cell_abort[rec.det_cell]
+        && rec.det_rec.payload[0][StatusW-1:0] == StatusW'(StatusOk)) begin
+      det_rec.payload[0][StatusW-1:0] = StatusW'(StatusAborted);
+    end
+  end
+
   always_ff @(posedge clk) begin
     det_cell_q <= rec.det_cell;
-    det_rec_q  <= rec.det_rec;
+    det_rec_q  <= det_rec;
     if (rec.host_ready) begin
       host_cell_q <= rec.host_cell;
       host_rec_q  <= rec.host_rec;
@@ -90,10 +101,9 @@ module ykp_rpt
     assign resp_valid[c] = axi_bvalid && axi_bready && axi_bid == cell_t'(c);
 
     ykp_rpt_cell #(
-        .Cell          (cell_t'(c)),
-        .RamDepth      (QueueRamDepth),
-        .OutDepth      (QueueOutDepth),
-        .MaxOutstanding(MaxOutstanding)
+        .Cell    (cell_t'(c)),
+        .RamDepth(QueueRamDepth),
+        .OutDepth(QueueOutDepth)
     ) u_cell (
         .clk       (clk),
         .rst_n     (rst_n),

@@ -3,8 +3,7 @@ module ykp_rpt_cell
 #(
     parameter cell_t Cell = '0,
     parameter int unsigned RamDepth = 64,
-    parameter int unsigned OutDepth = 2,
-    parameter int unsigned MaxOutstanding = 4
+    parameter int unsigned OutDepth = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,20 +50,24 @@ module ykp_rpt_cell
   localparam int unsigned RecordShift = $clog2(RecordBytes);
   localparam int unsigned BaseW = AxiAddrW - RecordShift;
 
-  // ring occupancy, counting records accepted and not yet answered
+  // ring occupancy, counting records accepted and not yet answered or lost. The occupancy is
+  // registered, so a new read index reaches the full test in the second cycle after its write.
   logic [RingIdxW-1:0] accept_index_q;
-  logic [RingIdxW-1:0] issue_index_q;
-  logic [RingIdxW-1:0] ring_used;
-  logic [RingLog2W-1:0] log2_clamped;
-  logic [RingIdxW-1:0] ring_mask;
+  logic [RingIdxW-1:0] accept_index_d;
+  logic [RingIdxW-1:0] used_base;
+  logic [RingIdxW-1:0] used_q;
+  logic [RingIdxW-1:0] ring_mask_q;
   logic ring_room_one;
   logic ring_room_two;
+  logic lost;
 
-  assign log2_clamped = (ring_log2 > RingLog2W'(RingLog2Max)) ? RingLog2W'(RingLog2Max) : ring_log2;
-  assign ring_mask = ~({RingIdxW{1'b1}} << log2_clamped);
-  assign ring_used = accept_index_q - rd_index;
-  assign ring_room_one = (ring_used & ~ring_mask) == '0;
-  assign ring_room_two = ring_room_one && (ring_used & ring_mask) != ring_mask;
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_mask_q <= '0;
+    else ring_mask_q <= ~({RingIdxW{1'b1}} << ring_log2);
+  end
+
+  assign ring_room_one = (used_q & ~ring_mask_q) == '0;
+  assign ring_room_two = ring_room_one && (used_q & ring_mask_q) != ring_mask_q;
 
   // queue level, counting every kept record not yet taken by the writer
   logic [LevelW-1:0] count_q;
@@ -140,20 +143,25 @@ module ykp_rpt_cell
     return stored;
   endfunction
 
-  assign first_stored  = store(first_rec, overflow_q, seq_q);
+  assign first_stored = store(first_rec, overflow_q, seq_q);
   assign second_stored = store(second_rec, 1'b0, seq_q + SeqW'(1));
+
+  assign accept_index_d = accept_index_q + RingIdxW'(accept_count) - RingIdxW'(lost);
+  assign used_base = accept_index_q - rd_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seq_q <= '0;
       overflow_q <= 1'b0;
       accept_index_q <= '0;
+      used_q <= '0;
       count_q <= '0;
     end else begin
       seq_q <= seq_q + SeqW'(first_valid) + SeqW'(second_valid);
       if (drop_count != '0) overflow_q <= 1'b1;
       else if (accept_first) overflow_q <= 1'b0;
-      accept_index_q <= accept_index_q + RingIdxW'(accept_count);
+      accept_index_q <= accept_index_d;
+      used_q <= used_base + RingIdxW'(accept_count) - RingIdxW'(lost);
       count_q <= count_q + LevelW'(accept_count) - LevelW'(pop);
     end
   end
@@ -268,15 +276,16 @@ module ykp_rpt_cell
 
   assign drop_busy = drop_pend_q;
 
-  // head and its ring address
-  logic [RingIdxW-1:0] outstanding;
+  // head and its ring address. One write is outstanding at a time, and the next waits a further
+  // cycle after the response so that its address follows the write index.
+  logic busy_q;
+  logic answered_q;
   logic [AxiAddrW-1:0] next_addr_q;
   logic [RingIdxW-1:0] wr_index_q;
   stored_t head;
 
-  assign outstanding = issue_index_q - wr_index_q;
   assign head = out_q[out_rd_ptr_q];
-  assign head_valid = out_level_q != '0 && outstanding < RingIdxW'(MaxOutstanding);
+  assign head_valid = out_level_q != '0 && !busy_q;
   assign head_beats = {
     head.word3,
     head.word2,
@@ -286,24 +295,29 @@ module ykp_rpt_cell
   assign head_addr = next_addr_q;
 
   logic [IndexBitsW-1:0] ring_offset;
-  assign ring_offset = issue_index_q[IndexBitsW-1:0] & ring_mask[IndexBitsW-1:0];
+  assign ring_offset = wr_index_q[IndexBitsW-1:0] & ring_mask_q[IndexBitsW-1:0];
 
   always_ff @(posedge clk) begin
     next_addr_q <= {ring_base[AxiAddrW-1:RecordShift] + BaseW'(ring_offset), RecordShift'(0)};
   end
 
-  // write responses, in order within the cell
+  // write response: an error leaves the write index, so the next record takes the same slot
+  assign lost = resp_valid && !resp_ok;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issue_index_q <= '0;
+      busy_q <= 1'b0;
+      answered_q <= 1'b0;
       wr_index_q <= '0;
       written <= 1'b0;
       axi_error <= 1'b0;
     end else begin
-      if (pop) issue_index_q <= issue_index_q + RingIdxW'(1);
-      if (resp_valid) wr_index_q <= wr_index_q + RingIdxW'(1);
+      answered_q <= resp_valid;
+      if (pop) busy_q <= 1'b1;
+      else if (answered_q) busy_q <= 1'b0;
+      if (resp_valid && resp_ok) wr_index_q <= wr_index_q + RingIdxW'(1);
       written   <= resp_valid && resp_ok;
-      axi_error <= resp_valid && !resp_ok;
+      axi_error <= lost;
     end
   end
 
@@ -314,7 +328,7 @@ module ykp_rpt_cell
   logic unused_bits;
   assign unused_bits = ^{
     ring_base[RecordShift-1:0],
-    ring_mask[RingIdxW-1:IndexBitsW],
+    ring_mask_q[RingIdxW-1:IndexBitsW],
     first_rec.rec_type[7:TypeW],
     first_rec.payload[0][AxiDataW-1:Word1W],
     second_rec.rec_type[7:TypeW],

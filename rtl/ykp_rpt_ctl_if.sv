@@ -7,6 +7,9 @@ interface ykp_rpt_ctl_if;
   logic [NumCells-1:0][RingIdxW-1:0] rd_index;
   logic [NumCells-1:0][RingIdxW-1:0] wr_index;
 
+  // cells with an abort in progress
+  logic [NumCells-1:0] cell_abort;
+
   // one-cycle event pulses
   logic [NumCells-1:0] written;
   logic [NumCells-1:0] dropped;
@@ -19,6 +22,7 @@ interface ykp_rpt_ctl_if;
       output ring_base,
       output ring_log2,
       output rd_index,
+      output cell_abort,
       input wr_index,
       input written,
       input dropped,
@@ -29,6 +33,7 @@ interface ykp_rpt_ctl_if;
       input ring_base,
       input ring_log2,
       input rd_index,
+      input cell_abort,
       output wr_index,
       output written,
       output dropped,

@@ -3,19 +3,24 @@ module ykp_rpt_chk
 #(
     parameter int unsigned QueueRamDepth = 64,
     parameter int unsigned QueueOutDepth = 2,
-    parameter int unsigned QueueDepth = QueueRamDepth + QueueOutDepth,
-    parameter int unsigned MaxOutstanding = 4
+    parameter int unsigned QueueDepth = QueueRamDepth + QueueOutDepth
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic det_valid,
     input cell_t det_cell,
+    input rec_type_e det_type,
+    input logic det_valid_q,
+    input logic [2:0] det_status_q,
     input logic host_valid,
     input logic host_ready,
     input cell_t host_cell,
     input record_t host_rec,
 
+    input logic [NumCells-1:0][AxiAddrW-1:0] ring_base,
+    input logic [NumCells-1:0][RingLog2W-1:0] ring_log2,
+    input logic [NumCells-1:0] cell_abort,
     input logic [NumCells-1:0][RingIdxW-1:0] wr_index,
     input logic [NumCells-1:0] written,
     input logic [NumCells-1:0] dropped,
@@ -32,6 +37,7 @@ module ykp_rpt_chk
     input logic axi_wvalid,
     input logic axi_wready,
     input logic [0:0] axi_bid,
+    input logic [1:0] axi_bresp,
     input logic axi_bvalid,
     input logic axi_bready,
 
@@ -143,6 +149,7 @@ module ykp_rpt_chk
   // records: sequence, overflow flag and accounting per cell
   logic [NumCells-1:0][SeqW-1:0] produced_q;
   logic [NumCells-1:0][SeqW-1:0] answered_q;
+  logic [NumCells-1:0][SeqW-1:0] okay_q;
   logic [NumCells-1:0][SeqW-1:0] drops_q;
   logic [NumCells-1:0][SeqW-1:0] last_seq_q;
   cell_t w_cell;
@@ -155,6 +162,7 @@ module ykp_rpt_chk
     if (!rst_n) begin
       produced_q <= '0;
       answered_q <= '0;
+      okay_q <= '0;
       drops_q <= '0;
       last_seq_q <= '1;
     end else begin
@@ -162,6 +170,7 @@ module ykp_rpt_chk
         produced_q[c] <= produced_q[c] + SeqW'(det_valid && det_cell == cell_t'(c))
             + SeqW'(host_valid && host_ready && host_cell == cell_t'(c));
         answered_q[c] <= answered_q[c] + SeqW'(b_accept && axi_bid == cell_t'(c));
+        okay_q[c] <= okay_q[c] + SeqW'(b_accept && axi_bid == cell_t'(c) && axi_bresp == 2'b00);
         drops_q[c] <= drops_q[c] + SeqW'(dropped[c]);
       end
       if (w_accept && beat_q == '0) last_seq_q[w_cell] <= w_seq;
@@ -192,8 +201,23 @@ module ykp_rpt_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         !wr_pending[c] |-> produced_q[c] == answered_q[c] + drops_q[c] + SeqW'(dropped[c]));
 
+    // the write index counts successful writes, and every write goes to the slot it names
     ap_wr_index :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_index[c] == answered_q[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) wr_index[c] == okay_q[c]);
+
+    logic [RingIdxW-1:0] slot_index;
+    logic [AxiAddrW-1:0] slot_offset;
+    assign slot_index  = wr_index[c] & ~({RingIdxW{1'b1}} << ring_log2[c]);
+    assign slot_offset = AxiAddrW'(slot_index) << 5;
+
+    ap_write_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        axi_awvalid && axi_awid == cell_t'(c) |-> axi_awaddr == ring_base[c] + slot_offset);
+
+    ap_abort_summary :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        det_valid && det_cell == cell_t'(c) && det_type == RecSummary && cell_abort[c]
+        |=> det_valid_q && det_status_q != 3'(StatusOk));
 
     ap_response_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) !(written[c] && axi_error[c]));
@@ -229,24 +253,29 @@ module ykp_rpt_chk
     assert property (@(posedge clk) disable iff (!rst_n) drop_total[c] <= 2'd2);
 
     ap_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n) outstanding_q[c] <= OutW'(MaxOutstanding));
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding_q[c] <= OutW'(1));
   end
 
 endmodule
 
 bind ykp_rpt ykp_rpt_chk #(
-    .QueueRamDepth (QueueRamDepth),
-    .QueueOutDepth (QueueOutDepth),
-    .MaxOutstanding(MaxOutstanding)
+    .QueueRamDepth(QueueRamDepth),
+    .QueueOutDepth(QueueOutDepth)
 ) u_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .det_valid   (rec.det_valid),
     .det_cell    (rec.det_cell),
+    .det_type    (rec.det_rec.rec_type),
+    .det_valid_q (det_valid_q),
+    .det_status_q(det_rec_q.payload[0][2:0]),
     .host_valid  (rec.host_valid),
     .host_ready  (rec.host_ready),
     .host_cell   (rec.host_cell),
     .host_rec    (rec.host_rec),
+    .ring_base   (ctl.ring_base),
+    .ring_log2   (ctl.ring_log2),
+    .cell_abort  (ctl.cell_abort),
     .wr_index    (ctl.wr_index),
     .written     (ctl.written),
     .dropped     (ctl.dropped),
@@ -262,6 +291,7 @@ bind ykp_rpt ykp_rpt_chk #(
     .axi_wvalid  (axi_wvalid),
     .axi_wready  (axi_wready),
     .axi_bid     (axi_bid),
+    .axi_bresp   (axi_bresp),
     .axi_bvalid  (axi_bvalid),
     .axi_bready  (axi_bready),
     .queue_count ({g_cell[1].u_cell.count_q, g_cell[0].u_cell.count_q}),
