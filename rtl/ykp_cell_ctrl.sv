@@ -96,7 +96,7 @@ module ykp_cell_ctrl
   logic [RingIdxW-1:0] index_q;
   logic [RingIdxW-1:0] index_mask;
   logic [AxiAddrW-1:0] addr_q;
-  logic [AxiAddrW-9:0] entry;
+  logic [AxiAddrW-9:0] entry_q;
   logic [BeatW-1:0] beat_q;
   logic axi_error_q;
 
@@ -244,13 +244,18 @@ module ykp_cell_ctrl
 
   assign late = marker ? late_marker_q : late_plain_q;
 
-  // ring entry address; the index mask is registered to keep the size clamp and shift out of
-  // the address add, so a new DRING_LOG2 applies from the second cycle after its write
+  // ring entry address, registered in two steps to keep the size clamp, the shift and the add
+  // apart. A new DRING_LOG2 applies from the third cycle after its write, and the consumer index
+  // settles at least two cycles before the next fetch can start.
   always_ff @(posedge clk) begin
-    if (!rst_n) index_mask <= '0;
-    else index_mask <= ~({RingIdxW{1'b1}} << dring_log2);
+    if (!rst_n) begin
+      index_mask <= '0;
+      entry_q <= '0;
+    end else begin
+      index_mask <= ~({RingIdxW{1'b1}} << dring_log2);
+      entry_q <= dring_base[AxiAddrW-1:8] + (AxiAddrW - 8)'(cons_q & index_mask);
+    end
   end
-  assign entry = dring_base[AxiAddrW-1:8] + (AxiAddrW - 8)'(cons_q & index_mask);
 
   // fetch sequence
   always_comb begin
@@ -352,7 +357,7 @@ module ykp_cell_ctrl
 
   always_ff @(posedge clk) begin
     if (start_fetch) begin
-      addr_q <= {entry, 8'd0};
+      addr_q <= {entry_q, 8'd0};
     end
     if (state_q == FetchData && beat_valid && beat_q == '0) begin
       word0_q <= beat_data;
