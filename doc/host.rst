@@ -15,7 +15,7 @@ A write to a counter clears it whatever the strobes. If the counted event falls 
 Descriptor fetch
 ----------------
 
-A cell starts a fetch when it is enabled and not aborting, ``DRING_PROD`` differs from ``DRING_CONS``, a descriptor slot is free and the cell has no descriptor of its own in progress (fetching, in the shadow or waiting to send an error record). The lowest free slot is taken and counts in ``STATUS`` bits 6:4 from then until it is freed. ``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET`` and ``GUARD`` are copied into the slot in that cycle. The entry address is ``DRING_BASE`` + 256 × (``DRING_CONS`` mod 2^``DRING_LOG2``). A new ``DRING_LOG2`` applies to fetches that start from the second cycle after its write.
+A cell starts a fetch when it is enabled and not aborting, ``DRING_PROD`` differs from ``DRING_CONS``, a descriptor slot is free and the cell has no descriptor of its own in progress (fetching, in the shadow or waiting to send an error record). The lowest free slot is taken and counts in ``STATUS`` bits 6:4 from then until it is freed. ``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET`` and ``GUARD`` are copied into the slot in that cycle. The entry address is ``DRING_BASE`` + 256 × (``DRING_CONS`` mod 2^``DRING_LOG2``). The entry address is registered ahead of the fetch, so a new ``DRING_LOG2`` applies to fetches that start from the third cycle after its write.
 
 The two cells share one address register on the AR channel. When both cells request, the grant alternates, so a cell waits at most one address handshake of the other. A cell has at most one read outstanding, counted from the cycle its address enters the register until its last beat has been taken in. ``rready`` is high whenever the block is out of reset. R beats are registered once and routed by ``rid``. A beat for a cell with no read outstanding is ignored.
 
@@ -43,7 +43,7 @@ Shadow and arming
 
 A cell holds at most one shadow descriptor. It is offered to the front end in every cycle where ``arm_ready`` is high. In that cycle the host computes the lead L = (S − C − m) mod 2^16, where S is the start subframe, C the cell's ``SUBFRAME`` count and m the marker of the same cycle. The descriptor is late when L is 0 or at least 2^15. A descriptor that is not late is armed in that cycle with its slot number and configuration, and its slot stays in use until the detector releases it. A late descriptor is not armed and produces an error record with code 2.
 
-With four slots a cell can hold two occasions in processing, one in capture, one armed in the front end and none in the shadow. The next fetch therefore starts as soon as the detector releases the oldest slot.
+A slot is held from the fetch decision until the detector releases it with the occasion's summary, or until the host frees it for an error record, a read error or an abort. A root list is therefore never overwritten while its occasion can still generate items. With four slots a cell can hold two occasions in processing, one in capture, one armed in the front end and none in the shadow. The next fetch therefore starts as soon as the detector releases the oldest slot. When a cell falls behind, for example at 64 roots with an occasion every millisecond, a descriptor may wait for a slot past its start subframe and is then consumed as late.
 
 Error records
 -------------
@@ -58,7 +58,7 @@ Each cell keeps 4 × 64 roots of 10 bits in flip-flops. A lookup presents cell, 
 Abort
 -----
 
-A write of ``CTRL`` with bit 1 set starts an abort unless one is in progress. ``ENABLE`` is cleared in the same cycle, and ``arm.abort`` and ``sched_ctl.abort`` of the cell are held high from the next cycle until the abort completes. During the abort:
+A write of ``CTRL`` with bit 1 set starts an abort unless one is in progress. ``ENABLE`` is cleared in the same cycle, and ``arm.abort``, ``sched_ctl.abort`` and ``rpt_ctl.cell_abort`` of the cell are held high from the next cycle until the abort completes. During the abort:
 
 - no fetch is started, and a fetch request that has not reached the AR channel is withdrawn;
 - the shadow descriptor is discarded and its slot freed without a record;
@@ -66,7 +66,7 @@ A write of ``CTRL`` with bit 1 set starts an abort unless one is in progress. ``
 - an error record already offered stays offered until it is accepted;
 - the slots held by the front end, the scheduler and the detector are freed as their aborted summaries are produced.
 
-The abort completes when every slot of the cell is free, no read of the cell is outstanding and ``rpt_ctl.wr_pending`` of the cell is low, and these conditions have held for four consecutive cycles. The margin covers a summary pushed to the report writer in the cycle of the last slot release. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0 and ``IRQ_STATUS`` bit 6 is set. ``DRING_CONS`` keeps its value, so a re-enabled cell continues with the next descriptor of the ring.
+The abort completes when every slot of the cell is free, no read of the cell is outstanding, ``rpt_ctl.wr_pending`` of the cell is low and ``sched_ctl.owed`` of the cell is low, and these conditions have held for four consecutive cycles. A free slot means that the occasion's summary has been produced, which happens after its end token has passed the correlator and the detector. ``wr_pending`` covers the report queue and the outstanding write, and ``owed`` covers transforms still with the front end's job queue or the forward FFT. The margin covers a summary pushed to the report writer in the cycle of the last slot release. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0 and ``IRQ_STATUS`` bit 6 is set. ``DRING_CONS`` keeps its value, so a re-enabled cell continues with the next descriptor of the ring.
 
 Events and counters
 -------------------

@@ -112,7 +112,7 @@ Lane L carries cell L/2 and the antennas 2(L mod 2) and 2(L mod 2)+1, time-share
 AXI master
 ----------
 
-Every AXI transfer is a naturally aligned INCR burst of 64-bit beats (``axsize`` 3) with ``axlock`` 0, ``axcache`` 4'b0011, ``axprot`` 3'b000 and ``axqos`` 0. The ID is the cell. Reads fetch descriptors (``arlen`` 17, 18 beats). Writes store records (``awlen`` 3, four beats, ``wstrb`` all ones). A cell has at most one descriptor read outstanding. Write data follows the order of the write addresses, and ``awvalid`` of a burst is never later than its first ``wvalid``. A read response other than OKAY disables the cell (see Errors). A write response other than OKAY loses that record.
+Every AXI transfer is a naturally aligned INCR burst of 64-bit beats (``axsize`` 3) with ``axlock`` 0, ``axcache`` 4'b0011, ``axprot`` 3'b000 and ``axqos`` 0. The ID is the cell. Reads fetch descriptors (``arlen`` 17, 18 beats). Writes store records (``awlen`` 3, four beats, ``wstrb`` all ones). A cell has at most one descriptor read and at most one record write outstanding. Write data follows the order of the write addresses, and ``awvalid`` of a burst is never later than its first ``wvalid``. A read response other than OKAY disables the cell, and a write response other than OKAY loses that record (see Errors).
 
 Both cells' reads share the AR channel and both cells' writes share the AW and W channels. Between the cells the order of bursts is free (the block arbitrates round robin); within a cell, records are written in sequence order.
 
@@ -238,7 +238,7 @@ Each cell c has a register block at 0x100 (cell 0) and 0x200 (cell 1). Offsets b
      - ``SIDELOBE``
      - RW
      - 0x0A00
-     - [15:0] sidelobe rejection ratio, unsigned 8.8
+     - [15:0] margin above the sidelobe envelope, unsigned 8.8, 0 turns the rejection off (the detector section of the datapath specification gives the rule)
    * - 0x44
      - ``PRE_THRESH``
      - RW
@@ -307,7 +307,7 @@ Descriptor ring
 
 The descriptor ring of a cell holds 2^``DRING_LOG2`` descriptors of 256 bytes at ``DRING_BASE``, which must be 256-byte aligned. Index i refers to the entry at ``DRING_BASE`` + 256 × (i mod 2^``DRING_LOG2``). Indices are 16 bits and wrap. Descriptors i with ``DRING_CONS`` ≤ i < ``DRING_PROD`` (modulo 2^16) are pending, and software must keep ``DRING_PROD`` − ``DRING_CONS`` within the ring size.
 
-While a cell is enabled and not aborting, it fetches the descriptor at ``DRING_CONS`` whenever one is pending and a descriptor slot is free (a cell has four slots). ``DRING_CONS`` advances by one when the fetch completes, whether the descriptor is valid or not. A write of ``DRING_PROD`` in the cycle a fetch decision is taken is seen from the next cycle, and a fetch already issued is never affected. The ring registers should be changed only while the cell is disabled and idle; otherwise which descriptors are fetched from the old and the new ring is unspecified.
+While a cell is enabled and not aborting, it fetches the descriptor at ``DRING_CONS`` whenever one is pending and a descriptor slot is free (a cell has four slots). A slot is taken when the fetch starts and stays in use until the occasion's summary has been produced, or until the descriptor's error record has been accepted, so a root list is never replaced while its occasion is processed. A descriptor that waits for a slot until its start subframe has passed is late. ``DRING_CONS`` advances by one when the fetch completes, whether the descriptor is valid or not. A write of ``DRING_PROD`` in the cycle a fetch decision is taken is seen from the next cycle, and a fetch already issued is never affected. The ring registers should be changed only while the cell is disabled and idle; otherwise which descriptors are fetched from the old and the new ring is unspecified.
 
 A descriptor is 18 little-endian 64-bit words (the rest of its 256 bytes is not read):
 
@@ -371,7 +371,7 @@ Occasions
 
 The occasion of a valid descriptor starts at the antenna-0 marker whose ``SUBFRAME`` count equals its start subframe. Each antenna stream times its capture from its own marker of that subframe. A repetition is 24,576 input samples (ratio 24) or 4,096 (ratio 16). The second repetition follows the first without a gap. The sequence starts sample offset plus CP length samples after the marker sample.
 
-A descriptor is late when, in the cycle it is taken for capture, its start subframe S and the count C that the marker of that cycle leaves satisfy (S − C) mod 2^16 = 0 or ≥ 2^15. A late descriptor is consumed with a descriptor error record of code 2. A descriptor whose start subframe is S is taken for capture once the previous occasion of the cell has started its capture, so the earliest start that can follow an occasion at S0 is S0 + 1. Subframes without a matching descriptor are not captured. An occasion whose start marker arrives while the previous occasion of the cell is still capturing is not captured: it ends with a summary of status incomplete, and the capture in progress continues. Markers that arrive during a capture are otherwise ignored.
+A descriptor is late when, in the cycle it is taken for capture, its start subframe S and the count C that the marker of that cycle leaves satisfy (S − C) mod 2^16 = 0 or ≥ 2^15. A late descriptor is consumed with a descriptor error record of code 2. A descriptor whose start subframe is S is taken for capture once the previous occasion of the cell has started its capture, even while that capture is still open, so the earliest start that can follow an occasion at S0 is S0 + 1. Subframes without a matching descriptor are not captured. An occasion whose start marker arrives while the previous occasion of the cell is still capturing is not captured: it ends with a summary of status incomplete, sent once its own capture would have reached its deadline, and the capture in progress continues. The next descriptor is taken for capture right after that start marker, so a capture that runs to its deadline never holds back the occasions after the refused one. Markers that arrive during a capture are otherwise ignored.
 
 A capture that has not ended one subframe (30,720 samples) after its expected end is closed: its half is freed and the occasion is reported with status incomplete and no detections. If the half that a capture needs is still being transformed, the occasion is not captured, ``CNT_OVERRUN`` counts it and its summary has status overrun. If the half is still being correlated, the occasion that holds it expires.
 
@@ -380,9 +380,11 @@ Every occasion taken for capture ends with exactly one summary record. A cell ke
 Report ring
 -----------
 
-The report ring of a cell holds 2^``RRING_LOG2`` records of 32 bytes at ``RRING_BASE``, which must be 32-byte aligned. Record index i is at ``RRING_BASE`` + 32 × (i mod 2^``RRING_LOG2``). The ring is full when ``RRING_WR`` plus the records in flight minus ``RRING_RD`` (modulo 2^16) equals its size. ``RRING_WR`` advances by one when the write response of a record arrives, so software never sees a record before it is in memory. A write of ``RRING_RD`` is seen by the full test from the next cycle: a record tested in the same cycle sees the old value.
+The report ring of a cell holds 2^``RRING_LOG2`` records of 32 bytes at ``RRING_BASE``, which must be 32-byte aligned. Record index i is at ``RRING_BASE`` + 32 × (i mod 2^``RRING_LOG2``). Each record is written to the slot of index ``RRING_WR``, and ``RRING_WR`` advances by one when its OKAY write response arrives, so software never sees a record before it is in memory and the slots up to ``RRING_WR`` hold the records in sequence order. The ring is full when ``RRING_WR`` plus the records accepted and not yet written minus ``RRING_RD`` (modulo 2^16) equals its size. A write of ``RRING_RD`` is seen by the full test from the second cycle after its access phase, and records tested earlier see the old value.
 
-Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. A record that finds the ring full or the cell's report queue full is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. So the sequence numbers that software reads are contiguous once the dropped count is added. The report writer never stalls the detector or the other cell.
+A write response other than OKAY loses the record in it: ``RRING_WR`` stays where it is, ``CNT_RPT_ERROR`` counts the record, ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set, and the next record of the cell is written to the same slot. A lost record keeps its sequence number, so software sees the loss as a gap in the sequence numbers that neither ``CNT_DROPPED`` nor an overflow flag accounts for. A slot never holds a record of an earlier lap once ``RRING_WR`` has passed it.
+
+Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. A record that finds the ring full or the cell's report queue full is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. So the sequence numbers that software reads are contiguous once the dropped records and the records lost to write errors are added. The report writer never stalls the detector or the other cell.
 
 A record is four little-endian 64-bit words. Word 0 is common:
 
@@ -509,7 +511,7 @@ Descriptor error record:
      - word 1
      - descriptor word 1 as read
 
-Records of one occasion are produced in this order: the detections of each root in root-list order and, within a root, in increasing preamble index, then the summary. Error records take their sequence numbers when they are produced, so they may fall between the records of an occasion in progress.
+Records of one occasion are produced in this order: the detections of each root in root-list order and, within a root, in increasing preamble index, then the summary. No record of an occasion follows its summary. The order of records of different occasions of a cell is free. In particular the summary of an occasion that produced no detections (refused, overrun, incomplete or aborted before processing) may fall between the records of another occasion, and error records take their sequence numbers when they are produced, so they may fall between the records of an occasion in progress. Software should assign records to occasions by their subframe and tag, not by their position in the ring. The sequence numbers give the order of production in every case.
 
 Interrupts
 ----------
@@ -536,7 +538,7 @@ Errors
      - cell disabled, descriptor not consumed, other cell unaffected
      - ``STATUS`` bit 2, ``IRQ_STATUS`` bit 2
    * - error response on a report write
-     - record lost, ``RRING_WR`` still advances
+     - record lost, ``RRING_WR`` stays, next record written to the same slot
      - ``CNT_RPT_ERROR``, ``STATUS`` bit 3, ``IRQ_STATUS`` bit 3
    * - ring or report queue full
      - record dropped
@@ -566,8 +568,9 @@ Writing ``CTRL.ENABLE`` to 1 starts descriptor fetch. Writing it to 0 stops furt
 
 - descriptor fetch stops and the descriptor waiting in the shadow slot, if any, is discarded without a record (``DRING_CONS`` already counts it);
 - a descriptor read in flight completes and its descriptor is discarded without a record (``DRING_CONS`` counts it unless the read returned an error);
-- every occasion taken for capture and not yet reported ends with a summary of status aborted, and any capture in progress ends;
+- every occasion taken for capture and not yet reported ends with a summary of status aborted, and any capture in progress ends. This includes an occasion that had already finished its processing, whose summary would report status complete, when that summary reaches the report writer after the abort write. Summaries with status expired, incomplete or overrun keep their status;
 - items of the cell that were not yet correlated are dropped, and items already in the correlator finish but are discarded;
+- transforms of the cell already handed to the forward FFT are completed and discarded;
 - records already accepted by the report writer are written.
 
-The abort completes when every descriptor slot of the cell is free and no AXI read or write of the cell is outstanding. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0, ENABLE reads 0 and ``IRQ_STATUS`` bit 6 is set. This happens within 4,096 cycles of the later of the abort write and the cell's last AXI response. The other cell is never disturbed. Writes to ``CTRL`` other than clearing ENABLE are ignored while an abort is in progress.
+The abort completes when the cell will make no further access for work from before it: every descriptor slot of the cell is free, so every summary has been produced, the forward FFT, the correlator and the detector hold no work of the cell, the cell's report queue is empty, with the aborted summaries written, and no AXI read or write of the cell is outstanding. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0, ENABLE reads 0 and ``IRQ_STATUS`` bit 6 is set. This happens within 4,096 cycles of the latest of the abort write, the cell's last AXI response and the end of the last forward transform of the cell. A job exists only for a half in TRANSFORM, so at most seven jobs of 4,178 cycles (1,024 points) are ahead of the cell's last one, which therefore ends at most about 35,000 cycles after the abort write. The other cell is never disturbed. Writes to ``CTRL`` other than clearing ENABLE are ignored while an abort is in progress.

@@ -106,12 +106,14 @@ For status expired or aborted the sequencer first waits until the output registe
 Abort
 ~~~~~
 
-While ``ctl.abort[c]`` is high, every record of cell c in wait or queued ends as aborted, and so does an ok end whose token has not yet been sent. Occasions still in capture end when the front end's ``CapAborted`` arrives. A ``CapDone`` that arrives during the abort ends its occasion at once. The other cell's items keep flowing. An occasion whose ok token was already sent before the abort completes with its normal summary.
+While ``ctl.abort[c]`` is high, every record of cell c in wait or queued ends as aborted, and so does an ok end whose token has not yet been sent. Occasions still in capture end when the front end's ``CapAborted`` arrives. A ``CapDone`` that arrives during the abort ends its occasion at once. The other cell's items keep flowing. An occasion whose ok token was already sent before the abort still has its summary marked aborted by the report writer (see Intake and sequence numbers).
 
 Half release
 ~~~~~~~~~~~~
 
-The correlator may still read a half while the killed or last item of its occasion is in the IFFT, so halves are freed when the detector returns the slot (``recycle.slot_free``), after the occasion's token has passed the correlator. A transform that an ended occasion still has with the FFT is recorded as owed, and its half is freed when its ``fft_done`` arrives, whether or not the slot has been returned in the meantime. For an occasion that ends after ``CapDone``, every repetition not yet reported is owed. For a two-repetition capture that ends with ``CapIncomplete`` or ``CapAborted`` before its first transform was reported, the first repetition is owed, because the event does not say whether that repetition reached the FFT. Owed transforms that never arrive are forgotten between 32,768 and 49,152 cycles after the occasion ended. A new occasion in the same slot cannot deliver a transform that soon, since its capture alone takes about 64,000 cycles.
+The correlator may still read a half while the killed or last item of its occasion is in the IFFT, so halves are freed when the detector returns the slot (``recycle.slot_free``), after the occasion's token has passed the correlator. A transform that an ended occasion still has with the FFT is recorded as owed, and its half is freed when its ``fft_done`` arrives, whether or not the slot has been returned in the meantime. The owed repetitions are known exactly. ``CapDone`` hands every repetition to the FFT, so an occasion that ends after it owes each repetition not yet reported. ``CapIncomplete`` and ``CapAborted`` carry in ``handed`` the repetitions whose transform job was queued before the capture closed, and the occasion owes those of them not yet reported. ``CapOverrun`` and the refused and armed occasions hand nothing. An owed flag is cleared only by its ``fft_done``, never by a time-out.
+
+Within a cell the FFT returns transforms in the order of their jobs, so an owed transform always arrives before any transform of a later occasion in the same slot and repetition, and ``fft_done`` is matched to the owed flag first. ``ctl.owed[c]`` is high while any occasion of cell c owes a transform.
 
 A pending free is issued on ``half.sched_free`` when the half is in CORRELATE, one per cycle, and is dropped if the half is found FREE or in CAPTURE. A reclaimed half is removed from its record, so it is never freed by the scheduler.
 
@@ -121,14 +123,14 @@ Report writer
 Intake and sequence numbers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Records from the detector and the host are registered and reach the cell's intake one cycle later. A cell takes up to two records per cycle. When the detector and the host deliver records for one cell in the same cycle, the detector's record takes the lower sequence number. Every record that reaches the intake takes the cell's next 16-bit sequence number, whether it is kept or dropped.
+Records from the detector and the host are registered and reach the cell's intake one cycle later. A summary record from the detector with status complete (0) whose cell has ``ctl.cell_abort`` high in the cycle it is offered is registered with status aborted (2). Its other fields are kept. A cell takes up to two records per cycle. When the detector and the host deliver records for one cell in the same cycle, the detector's record takes the lower sequence number. Every record that reaches the intake takes the cell's next 16-bit sequence number, whether it is kept or dropped.
 
 ``rec.host_ready`` is high out of reset when the host register is empty, no drop pulse is owed and neither cell's intake stage holds two records. It is therefore low for at least the cycle after each accepted host record.
 
 Report queues and the ring full test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each cell has a queue of 66 records, enough for a root with 64 detections, its summary and one error record. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet answered by a write response. With ``used`` = (records kept since reset) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and sets the overflow flag of the cell's next kept record.
+Each cell has a queue of 66 records, enough for a root with 64 detections, its summary and one error record. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet written or lost. With ``used`` = (records kept since reset) − (records lost to error responses) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. ``used`` is held in a register that is updated every cycle from the kept and lost records and the registered ``RRING_RD``, so a write of ``RRING_RD`` reaches the test in the second cycle after its access phase. The ring mask is registered from ``RRING_LOG2`` as well. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and sets the overflow flag of the cell's next kept record.
 
 The queue is built from three parts, in order:
 
@@ -158,17 +160,17 @@ Word 0 of a written record holds the type in [7:0], overflow in [8], cell in [9]
 AXI writes
 ~~~~~~~~~~
 
-One burst is in progress at a time. A burst starts when both the AW and the W channel are idle and a cell has a record whose queue head may be written. When both cells have one, the cell not written last is taken. ``awvalid`` and the first ``wvalid`` rise in the same cycle, and the four beats follow as ``wready`` allows. A record is written at ``RRING_BASE`` + 32 × (index mod 2^L), where the index counts the cell's bursts since reset. A cell may have four writes waiting for their response.
+One burst is in progress at a time. A burst starts when both the AW and the W channel are idle and a cell has a record at its queue head and no write waiting for a response. When both cells have one, the cell not written last is taken. ``awvalid`` and the first ``wvalid`` rise in the same cycle, and the four beats follow as ``wready`` allows. A record is written at ``RRING_BASE`` + 32 × (``RRING_WR`` mod 2^L). A cell has at most one write waiting for its response, and its next burst can start from the second cycle after that response, when the address has followed the write index. The cells' writes still overlap, so one cell's slow responses never hold the other's records.
 
 Write responses
 ~~~~~~~~~~~~~~~
 
-Responses of a cell arrive in order (the AXI ID is the cell). Each response advances ``RRING_WR`` of its cell by one. An OKAY response pulses ``ctl.written`` and any other response pulses ``ctl.axi_error``, one cycle after the response. ``ctl.wr_pending[c]`` is high while cell c has a record in its intake register or queue, a write without its response, or an owed drop pulse, so the host sees a record as pending from the cycle after the detector pushes it.
+An OKAY response advances ``RRING_WR`` of its cell by one and pulses ``ctl.written``. Any other response leaves ``RRING_WR`` where it is, pulses ``ctl.axi_error`` and removes the record from the ring count, so the next record of the cell is written to the same slot. Both pulses come one cycle after the response. ``ctl.wr_pending[c]`` is high while cell c has a record in its intake register or queue, a write without its response, or an owed drop pulse, so the host sees a record as pending from the cycle after the detector pushes it. The host holds an abort of the cell until it is low.
 
 Checkers and proofs
 -------------------
 
-``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, the deficit bound, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
+``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, owed transforms set once and matched by their ``fft_done``, halves owned by a record in CORRELATE (or in CAPTURE until its reclaim event), no pending free of an owned half, the deficit bound, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
 
 .. list-table::
    :header-rows: 1
@@ -182,7 +184,7 @@ Checkers and proofs
      - for any eligibility, item size and weight sequence, each cell's credit stays between 0 and the quantum it was last set to or given plus 3, never above 63, a cell that is not eligible in a decision cycle holds no credit afterwards, only an eligible cell is granted, and an eligible cell waits at most 65 decision cycles
    * - ``ykp_rpt_seq.sby``, task ``bmc``
      - bounded, 20 cycles from reset
-     - with a queue memory of two records (a queue of four) and two outstanding writes per cell, a ring of four records and any AXI timing, every record written carries the sequence number of its production order, records of a cell are written in production order without repetition, the overflow flag is set exactly when records are missing before the written one, every record produced is answered or dropped once the cell is idle, ``RRING_WR`` counts the responses, and the queue, its stage and its memory stay within their sizes
+     - with a queue memory of two records (a queue of four), a ring of four records, any AXI timing and error responses, every record written carries the sequence number of its production order, records of a cell are written in production order without repetition, the overflow flag is set exactly when records are missing before the written one, every record produced is answered or dropped once the cell is idle, a cell has at most one write outstanding, ``RRING_WR`` counts the OKAY responses, every write goes to the slot that ``RRING_WR`` names, and the queue, its stage and its memory stay within their sizes
    * - ``ykp_rpt_seq.sby``, task ``cover``
      - reachability, 32 cycles
      - a written record with the overflow flag, a record refused by the ring full test, an error response, detector and host records for one cell in one cycle, and a full queue are reachable
