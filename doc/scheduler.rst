@@ -37,7 +37,7 @@ A capture event or transform result is taken one per cycle, with ``fft_done`` ah
 Processing queue
 ~~~~~~~~~~~~~~~~
 
-Each cell keeps a queue of two occasions in the order in which they became ready. Within a cell the FFT serves halves in order of arrival, so this is also capture order. Only the head generates items. An occasion leaves the queue when its last item is granted or when it ends early. When an occasion becomes ready while two are queued, the head expires in the same cycle and the new occasion joins at the tail. ``fft_done.corr_busy[c]`` is high while cell c has a queued occasion.
+Each cell keeps a queue of two occasions in the order in which they became ready. Within a cell the FFT serves halves in order of arrival, so this is also capture order. Only the head generates items. The generator reports the grant of an occasion's last item one cycle later, and the occasion leaves the queue in that cycle, or in the cycle it ends early. Its generator takes no new head in that cycle. A ready occasion joins the queue when the queue held at most one occasion at the start of the cycle. When an occasion is ready while two are queued and neither of them ends in that cycle, the head expires, and the new occasion joins in the next cycle. ``fft_done.corr_busy[c]`` is high while cell c has a queued occasion.
 
 Item order
 ~~~~~~~~~~
@@ -68,7 +68,7 @@ An open root of a killed occasion never reaches the detector. Its buffer is retu
 Budgets and expiry
 ~~~~~~~~~~~~~~~~~~
 
-The budget counter of a record starts at ``budget`` in the cycle that follows the acceptance of ``CapDone`` and counts down once per cycle while the record is in wait or queued. When it reaches zero the occasion expires. An occasion also expires when ``CapReclaim`` names one of its halves, or when a third occasion of its cell becomes ready while it is the oldest queued. A reclaim that names a half of an occasion still in capture expires it when its ``CapDone`` arrives. The counter stops when the last item of the occasion is granted, so an occasion whose items were all issued always ends with status ok. Each expiry pulses ``ctl.expired`` for its cell once, in the cycle its token is loaded.
+The budget counter of a record starts at ``budget`` in the cycle that follows the acceptance of ``CapDone`` and counts down once per cycle while the record is in wait or queued. When it reaches zero the occasion expires. An occasion also expires when ``CapReclaim`` names one of its halves, or when a third occasion of its cell becomes ready while it is the oldest queued. A reclaim that names a half of an occasion still in capture expires it when its ``CapDone`` arrives. The counter stops when the last item of the occasion is granted. The report of that grant, one cycle later, takes precedence over a budget or a reclaim of the same cycle, so an occasion whose items were all issued always ends with status ok. Each expiry pulses ``ctl.expired`` for its cell once, in the cycle its token is loaded.
 
 Ending an occasion
 ~~~~~~~~~~~~~~~~~~

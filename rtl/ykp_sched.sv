@@ -119,8 +119,8 @@ module ykp_sched
         .cand_item        (cand_item[c]),
         .busy             (gen_busy[c]),
         .grant            (gen_grant[c]),
-        .done             (gen_done[c]),
-        .done_slot        (gen_done_slot[c])
+        .finished         (gen_done[c]),
+        .finished_slot    (gen_done_slot[c])
     );
   end
 

@@ -30,9 +30,9 @@ module ykp_sched_gen
     output logic  busy,
     input  logic  grant,
 
-    // every item of the head issued
-    output logic  done,
-    output slot_t done_slot
+    // every item of the head issued, reported a cycle after the last grant
+    output logic  finished,
+    output slot_t finished_slot
 );
 
   logic active_q;
@@ -58,9 +58,12 @@ module ykp_sched_gen
   logic last_root;
   logic root_end;
   logic load;
+  logic done;
+  logic done_q;
 
   assign live = active_q && head_valid && head_slot == slot_q;
-  assign load = !active_q && head_valid;
+  // the head stays queued in the cycle after its last grant, so it is not taken again then
+  assign load = !active_q && head_valid && !done_q;
 
   assign last_rep = !two_reps_q || rep_q;
   assign last_antenna = antenna_q == ant_t'(NumAntennas - 1);
@@ -75,7 +78,8 @@ module ykp_sched_gen
   assign busy = live && !have_root_q;
 
   assign done = grant && root_end && last_root;
-  assign done_slot = slot_q;
+  assign finished = done_q;
+  assign finished_slot = slot_q;
 
   // candidate fields
   always_comb begin
@@ -111,6 +115,11 @@ module ykp_sched_gen
   end
 
   // enumeration: roots, then antennas, then repetitions
+  always_ff @(posedge clk) begin
+    if (!rst_n) done_q <= 1'b0;
+    else done_q <= done;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q <= 1'b0;

@@ -187,38 +187,37 @@ module ykp_sched_occ
         endcase
       end
 
+      // the generator reports its last grant a cycle late, and that end wins over a budget or
+      // reclaim of the same cycle, as it would have at the grant itself
       if (st_q[i] == OccWait || st_q[i] == OccQueued) begin
         if (abort[i/NumSlots]) begin
           end_now[i] = 1'b1;
           end_now_status[i] = StatusAborted;
-        end else if (budget_q[i] == '0 || reclaim_hit[i] != '0) begin
-          end_now[i] = 1'b1;
-          end_now_status[i] = StatusExpired;
         end else if (st_q[i] == OccQueued && gen_done[i/NumSlots]
                      && gen_done_slot[i/NumSlots] == slot_t'(i % NumSlots)) begin
           end_now[i] = 1'b1;
           end_now_status[i] = StatusOk;
+        end else if (budget_q[i] == '0 || reclaim_hit[i] != '0) begin
+          end_now[i] = 1'b1;
+          end_now_status[i] = StatusExpired;
         end
       end
     end
 
-    // queue upkeep: drop ended entries, append a ready one, and expire the oldest past two
+    // queue upkeep: drop ended entries and append a ready occasion when the queue had room at
+    // the start of the cycle. A ready occasion that finds two queued expires the oldest, and
+    // joins in the next cycle.
     q_valid_d = q_valid_q;
     q_slot_d  = q_slot_q;
     for (int c = 0; c < NumCells; c++) begin
       logic [QueueDepth-1:0] keep;
       logic [OccW-1:0] ready_index;
       logic ready_any;
+      logic [OccW-1:0] head_index;
       for (int k = 0; k < QueueDepth; k++) begin
         keep[k] = q_valid_q[c][k] && !end_now[c*NumSlots+int'(q_slot_q[c][k])];
       end
-      if (!keep[0] && keep[1]) begin
-        q_valid_d[c][0] = 1'b1;
-        q_slot_d[c][0]  = q_slot_q[c][1];
-        q_valid_d[c][1] = 1'b0;
-      end else begin
-        q_valid_d[c] = keep;
-      end
+      head_index  = OccW'(c * NumSlots + int'(q_slot_q[c][0]));
 
       ready_any   = 1'b0;
       ready_index = '0;
@@ -229,14 +228,23 @@ module ykp_sched_occ
         end
       end
 
-      if (ready_any) begin
+      if (q_valid_q[c] == '1 && ready_any && keep == '1) begin
+        end_now[head_index] = 1'b1;
+        end_now_status[head_index] = StatusExpired;
+        keep[0] = 1'b0;
+      end
+
+      if (!keep[0] && keep[1]) begin
+        q_valid_d[c][0] = 1'b1;
+        q_slot_d[c][0]  = q_slot_q[c][1];
+        q_valid_d[c][1] = 1'b0;
+      end else begin
+        q_valid_d[c] = keep;
+      end
+
+      if (ready_any && !q_valid_q[c][1]) begin
         push_now[ready_index] = 1'b1;
-        if (q_valid_d[c][1]) begin
-          end_now[c*NumSlots+int'(q_slot_d[c][0])] = 1'b1;
-          end_now_status[c*NumSlots+int'(q_slot_d[c][0])] = StatusExpired;
-          q_slot_d[c][0] = q_slot_d[c][1];
-          q_slot_d[c][1] = ready_index[SlotW-1:0];
-        end else if (q_valid_d[c][0]) begin
+        if (q_valid_d[c][0]) begin
           q_valid_d[c][1] = 1'b1;
           q_slot_d[c][1]  = ready_index[SlotW-1:0];
         end else begin
