@@ -96,7 +96,12 @@ module ykp_cell_ctrl
   logic [RingIdxW-1:0] index_q;
   logic [RingIdxW-1:0] index_mask;
   logic [AxiAddrW-1:0] addr_q;
-  logic [AxiAddrW-9:0] entry_q;
+  localparam int unsigned EntryLowW = RingLog2Max;
+  localparam int unsigned EntryHighW = AxiAddrW - 8 - EntryLowW;
+
+  logic [EntryLowW:0] entry_low_q;
+  logic [EntryHighW-1:0] entry_high_q;
+  logic [EntryHighW-1:0] entry_carry_q;
   logic [BeatW-1:0] beat_q;
   logic axi_error_q;
 
@@ -244,17 +249,19 @@ module ykp_cell_ctrl
 
   assign late = marker ? late_marker_q : late_plain_q;
 
-  // ring entry address, registered in two steps to keep the size clamp, the shift and the add
-  // apart. A new DRING_LOG2 applies from the third cycle after its write, and the consumer index
-  // settles at least two cycles before the next fetch can start.
+  // ring entry address, registered in two steps: the mask, then the add of the ring index into the
+  // low base bits beside both values of the high bits, which the carry selects at the fetch. A new
+  // DRING_LOG2 applies from the third cycle after its write, and the consumer index settles at
+  // least two cycles before the next fetch can start.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      index_mask <= '0;
-      entry_q <= '0;
-    end else begin
-      index_mask <= ~({RingIdxW{1'b1}} << dring_log2);
-      entry_q <= dring_base[AxiAddrW-1:8] + (AxiAddrW - 8)'(cons_q & index_mask);
-    end
+    if (!rst_n) index_mask <= '0;
+    else index_mask <= ~({RingIdxW{1'b1}} << dring_log2);
+  end
+
+  always_ff @(posedge clk) begin
+    entry_low_q   <= {1'b0, dring_base[8+:EntryLowW]} + (EntryLowW + 1)'(cons_q & index_mask);
+    entry_high_q  <= dring_base[AxiAddrW-1-:EntryHighW];
+    entry_carry_q <= dring_base[AxiAddrW-1-:EntryHighW] + EntryHighW'(1);
   end
 
   // fetch sequence
@@ -357,7 +364,9 @@ module ykp_cell_ctrl
 
   always_ff @(posedge clk) begin
     if (start_fetch) begin
-      addr_q <= {entry_q, 8'd0};
+      addr_q <= {
+        entry_low_q[EntryLowW] ? entry_carry_q : entry_high_q, entry_low_q[EntryLowW-1:0], 8'd0
+      };
     end
     if (state_q == FetchData && beat_valid && beat_q == '0) begin
       word0_q <= beat_data;

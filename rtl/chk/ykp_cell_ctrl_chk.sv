@@ -19,6 +19,10 @@ module ykp_cell_ctrl_chk
     input logic  fetch_req,
     input logic  arm_valid,
 
+    input logic [ AxiAddrW-1:8] dring_base,
+    input logic [RingLog2W-1:0] dring_log2,
+    input logic [ AxiAddrW-1:0] fetch_addr,
+
     input logic    rec_valid,
     input logic    rec_ack,
     input record_t rec
@@ -76,6 +80,19 @@ module ykp_cell_ctrl_chk
       rec
   ));
 
+  // the registered entry address matches the ring registers, which stay still during a fetch
+  logic [RingIdxW-1:0] index;
+  logic [AxiAddrW-9:0] entry;
+  assign index = cons_q & ~({RingIdxW{1'b1}} << dring_log2);
+  assign entry = dring_base + (AxiAddrW - 8)'(index);
+
+  ap_fetch_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_req && $stable(
+      dring_base
+  ) && $stable(
+      dring_log2
+  ) |-> fetch_addr == {entry, 8'd0});
+
 endmodule
 
 bind ykp_cell_ctrl ykp_cell_ctrl_chk u_chk (
@@ -94,6 +111,9 @@ bind ykp_cell_ctrl ykp_cell_ctrl_chk u_chk (
     .read_pending(read_pending),
     .fetch_req(fetch_req),
     .arm_valid(arm_valid),
+    .dring_base(dring_base),
+    .dring_log2(dring_log2),
+    .fetch_addr(fetch_addr),
     .rec_valid(rec_valid),
     .rec_ack(rec_ack),
     .rec(rec)
