@@ -48,22 +48,27 @@ module ykp_rpt_cell
   localparam int unsigned Word1W = 48;
   localparam int unsigned IndexBitsW = RingLog2Max;
   localparam int unsigned RecordShift = $clog2(RecordBytes);
-  localparam int unsigned BaseW = AxiAddrW - RecordShift;
+  localparam int unsigned HighW = AxiAddrW - RecordShift - IndexBitsW;
 
   // ring occupancy, counting records accepted and not yet answered or lost. The occupancy is
   // registered, so a new read index reaches the full test in the second cycle after its write.
   logic [RingIdxW-1:0] accept_index_q;
-  logic [RingIdxW-1:0] accept_index_d;
+  logic [RingIdxW-1:0] lost_index_q;
   logic [RingIdxW-1:0] used_base;
   logic [RingIdxW-1:0] used_q;
+  logic [RingLog2W-1:0] log2_clamped;
+  logic [RingIdxW-1:0] ring_mask;
   logic [RingIdxW-1:0] ring_mask_q;
   logic ring_room_one;
   logic ring_room_two;
   logic lost;
 
+  assign log2_clamped = (ring_log2 > RingLog2W'(RingLog2Max)) ? RingLog2W'(RingLog2Max) : ring_log2;
+  assign ring_mask = ~({RingIdxW{1'b1}} << log2_clamped);
+
   always_ff @(posedge clk) begin
     if (!rst_n) ring_mask_q <= '0;
-    else ring_mask_q <= ~({RingIdxW{1'b1}} << ring_log2);
+    else ring_mask_q <= ring_mask;
   end
 
   assign ring_room_one = (used_q & ~ring_mask_q) == '0;
@@ -146,21 +151,22 @@ module ykp_rpt_cell
   assign first_stored = store(first_rec, overflow_q, seq_q);
   assign second_stored = store(second_rec, 1'b0, seq_q + SeqW'(1));
 
-  assign accept_index_d = accept_index_q + RingIdxW'(accept_count) - RingIdxW'(lost);
-  assign used_base = accept_index_q - rd_index;
+  assign used_base = accept_index_q - lost_index_q - rd_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seq_q <= '0;
       overflow_q <= 1'b0;
       accept_index_q <= '0;
+      lost_index_q <= '0;
       used_q <= '0;
       count_q <= '0;
     end else begin
       seq_q <= seq_q + SeqW'(first_valid) + SeqW'(second_valid);
       if (drop_count != '0) overflow_q <= 1'b1;
       else if (accept_first) overflow_q <= 1'b0;
-      accept_index_q <= accept_index_d;
+      accept_index_q <= accept_index_q + RingIdxW'(accept_count);
+      lost_index_q <= lost_index_q + RingIdxW'(lost);
       used_q <= used_base + RingIdxW'(accept_count) - RingIdxW'(lost);
       count_q <= count_q + LevelW'(accept_count) - LevelW'(pop);
     end
@@ -280,7 +286,9 @@ module ykp_rpt_cell
   // cycle after the response so that its address follows the write index.
   logic busy_q;
   logic answered_q;
-  logic [AxiAddrW-1:0] next_addr_q;
+  logic [IndexBitsW:0] addr_low_q;
+  logic [HighW-1:0] addr_high_q;
+  logic [HighW-1:0] addr_carry_q;
   logic [RingIdxW-1:0] wr_index_q;
   stored_t head;
 
@@ -292,17 +300,22 @@ module ykp_rpt_cell
     AxiDataW'(head.word1),
     word_zero(rec_type_e'(8'(head.rec_type)), head.tag, head.subframe, head.overflow, head.seq)
   };
-  assign head_addr = next_addr_q;
+  assign head_addr = {
+    addr_low_q[IndexBitsW] ? addr_carry_q : addr_high_q, addr_low_q[IndexBitsW-1:0], RecordShift'(0)
+  };
 
   logic [IndexBitsW-1:0] ring_offset;
   assign ring_offset = wr_index_q[IndexBitsW-1:0] & ring_mask_q[IndexBitsW-1:0];
 
   always_ff @(posedge clk) begin
-    next_addr_q <= {ring_base[AxiAddrW-1:RecordShift] + BaseW'(ring_offset), RecordShift'(0)};
+    addr_low_q   <= {1'b0, ring_base[RecordShift+:IndexBitsW]} + (IndexBitsW + 1)'(ring_offset);
+    addr_high_q  <= ring_base[AxiAddrW-1-:HighW];
+    addr_carry_q <= ring_base[AxiAddrW-1-:HighW] + HighW'(1);
   end
 
-  // write response: an error leaves the write index, so the next record takes the same slot
-  assign lost = resp_valid && !resp_ok;
+  // write response: an error leaves the write index, so the next record takes the same slot.
+  // The loss reaches the ring count from the registered error pulse.
+  assign lost = axi_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -317,12 +330,12 @@ module ykp_rpt_cell
       else if (answered_q) busy_q <= 1'b0;
       if (resp_valid && resp_ok) wr_index_q <= wr_index_q + RingIdxW'(1);
       written   <= resp_valid && resp_ok;
-      axi_error <= lost;
+      axi_error <= resp_valid && !resp_ok;
     end
   end
 
   assign wr_index = wr_index_q;
-  assign pending  = in_valid != '0 || accept_index_q != wr_index_q || drop_pend_q;
+  assign pending  = in_valid != '0 || accept_index_q != wr_index_q + lost_index_q || drop_pend_q;
 
   // record bits that no record type uses are not stored
   logic unused_bits;
