@@ -56,7 +56,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - With cell B at 64 roots, serving B's half first in the forward FFT and granting whole deficit rounds makes cell A's last report late by up to 3,900 cycles at weight 15.
      - high
      - The forward FFT serves first a cell with no occasion in correlation, and the arbiter interleaves grants item by item, so cells with equal weights alternate whatever the weight.
-     - top-level tests ``perf_isolation_w1``, ``perf_isolation_w3`` and ``perf_isolation_w15``; the last two fail and are listed as known issues
+     - top-level tests ``perf_isolation_w1``, ``perf_isolation_w3`` and ``perf_isolation_w15``
    * - DR-10
      - A two-pass detector returns a PDP buffer 1,960 cycles after a root's last item, but a cell running alone needs it after 1,536, which costs 9% of the correlator.
      - medium
