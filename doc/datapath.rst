@@ -39,10 +39,12 @@ Time samples: word i of an antenna holds samples x[2i] and x[2i+1] of the repeti
 
 Spectra: the forward FFT overwrites the antenna's words in place. Word t (0 ≤ t < M/2) holds the stored bins S[t] and S[t + M/2], where S[f] belongs to FFT bin f. Subcarrier k of the sequence (0 ≤ k < NZC) is FFT bin f = (k − (NZC − 1)/2) mod M. Bins that hold no subcarrier are stored as zero. This is also the order in which the IFFT takes its inputs, so the correlator reads one word per clock in address order.
 
-Block peak
-----------
+Block peak and energy
+---------------------
 
 For every antenna of a repetition, the front end reports the block peak, the largest value of max(mag(I), mag(Q)) over the M stored samples, where mag(x) = x for x ≥ 0 and −x − 1 for x < 0. The peak is 15 bits wide.
+
+With the peak it reports the energy length, the bit length of the exact block energy E = Σ (I² + Q²) over the same M stored samples. The length is the smallest n ≥ 0 with E < 2^n, so it is 0 for E = 0 and at most 42, and it goes to the forward FFT in ``energy_len`` of the transform job.
 
 Root spectrum
 -------------

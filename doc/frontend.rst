@@ -1,7 +1,7 @@
 Front end
 ---------
 
-The front end (``ykp_fe``) turns the four sample lanes into captured, decimated repetitions in the capture memory. Each lane (``ykp_fe_lane``) has one datapath, shared beat by beat by its two antenna streams: an input register with the lane map check, an NCO mixer (``ykp_nco``) and a four-stage decimator (``ykp_decim``), followed by the output packer that forms 64-bit words and tracks the block peak. Each cell has a controller (``ykp_fe_cell``) that counts subframe markers, holds the armed occasion and the capture in progress, merges the writes of its two lanes and drives the half requests, transform jobs and capture events. Its stream tracker (``ykp_fe_streams``) checks the skew of the streams and decides, beat by beat, which samples enter the filters.
+The front end (``ykp_fe``) turns the four sample lanes into captured, decimated repetitions in the capture memory. Each lane (``ykp_fe_lane``) has one datapath, shared beat by beat by its two antenna streams: an input register with the lane map check, an NCO mixer (``ykp_nco``) and a four-stage decimator (``ykp_decim``), followed by the output packer that forms 64-bit words and tracks the block peak and energy. Each cell has a controller (``ykp_fe_cell``) that counts subframe markers, holds the armed occasion and the capture in progress, merges the writes of its two lanes and drives the half requests, transform jobs and capture events. Its stream tracker (``ykp_fe_streams``) checks the skew of the streams and decides, beat by beat, which samples enter the filters.
 
 Every lane accepts one beat per clock in every cycle, so the datapath never stalls. Filter state, phase accumulators and stream counters are kept per antenna stream (context), selected by ``tuser[0]``.
 
@@ -248,10 +248,10 @@ The final stage gathers its input into groups of R samples: group g holds sample
 
 Outputs of one context come in order. Output m is completed by input 24m (long) or 16m (short) of the run. It is valid 37 cycles (long) or 28 cycles (short) after the cycle of that input when no other output is queued ahead of it, and every output ahead of it, including one still being computed, adds at most 19 (long) or 10 (short) cycles. Inputs may arrive in any pattern of contexts. A run of a context may be restarted with ``in_first`` at any time, and outputs of the old run that are still in the pipeline come out before ``out_first`` of the new one.
 
-Block peak and capture writes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Block peak, energy and capture writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block peak of a repetition is max(mag(I), mag(Q)) over its M kept samples, with mag as in "Block peak", and is 15 bits wide. Kept samples 2i and 2i + 1 of a repetition form word i, the even sample in bits [31:0]. The word is written to bank a mod 2, address 512·(a div 2) + i, of the repetition's half.
+Each lane tracks the block peak and the block energy of every repetition of its two antennas, as defined in "Block peak and energy". One multiplier per lane squares I in the cycle of a kept sample and Q in the next, over two register stages, and a 42-bit accumulator per antenna adds both squares. Kept samples of a lane are always at least two cycles apart, so the multiplier is never busy when a sample arrives. The sample goes on to the packer four cycles after it is kept, when its energy has been added, so the entry of the last word of a repetition carries the final peak and energy length. Kept samples 2i and 2i + 1 of a repetition form word i, the even sample in bits [31:0]. The word is written to bank a mod 2, address 512·(a div 2) + i, of the repetition's half.
 
 Each lane queues its words (four entries). The cell controller takes one word per cycle from its two lanes, alternating when both have one, and drives ``cap_wr`` for that bank with the word's half. At most one bank of a cell is written per cycle.
 
@@ -260,7 +260,7 @@ Halves, jobs and events
 
 Each cell takes halves in rotation, starting at half 0 after reset. An occasion whose start marker arrives while the previous capture of the cell is still open (its last words not yet written and its deadline not yet reached) is not captured. It takes no halves, the rotation stays where it is and the capture in progress continues. Its CapIncomplete is sent later, at its own deadline (see Capture deadline). Otherwise the controller looks, at the start marker, at the next half in rotation, and at the one after it when the occasion has two repetitions. If either is in TRANSFORM or CAPTURE, the occasion is not captured: the controller sends CapOverrun, pulses ``stat.overrun[c]`` and leaves the rotation where it is. Otherwise the occasion takes those halves, and the rotation advances by the number of repetitions. Each half is taken by ``half.fe_take``. A half that is in CORRELATE in the cycle of its take is reclaimed, and a CapReclaim event names it.
 
-When the last word of repetition r has been written for all four antennas, the controller requests ``half.fe_done`` for the repetition's half and queues a transform job (cell, slot, half, rep, short, the four block peaks). The job queue holds four jobs per cell, and ``fft_job.valid[c]`` stays high until ``fft_job.ready[c]``. After the last repetition the controller sends CapDone.
+When the last word of repetition r has been written for all four antennas, the controller requests ``half.fe_done`` for the repetition's half and queues a transform job (cell, slot, half, rep, short, the four block peaks and the four energy lengths). The job queue holds four jobs per cell, and ``fft_job.valid[c]`` stays high until ``fft_job.ready[c]``. After the last repetition the controller sends CapDone.
 
 The capture memory accepts one front-end request per cycle, so take, done and free requests of both cells share a single grant. Done requests go first, because the transform job of the repetition is queued in the same cycle and the half must reach TRANSFORM before the transform reads it. Free requests come next and take requests last. Among requests of the same kind the cells take turns. A take waits only while other requests are pending, which is far less than the time to the first write of the capture.
 

@@ -4,6 +4,7 @@ chk/ykp_det_chk.sv
 chk/ykp_fe_cell_chk.sv
 chk/ykp_fe_chk.sv
 chk/ykp_fe_fifo_chk.sv
+chk/ykp_fe_lane_chk.sv
 chk/ykp_fe_skip_chk.sv
 chk/ykp_fft_bf_chk.sv
 chk/ykp_fft_chk.sv

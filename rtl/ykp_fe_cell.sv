@@ -3,62 +3,63 @@ module ykp_fe_cell
 #(
     parameter int unsigned Cell = 0
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // arm and abort
-    input  logic                                       arm_valid,
-    output logic                                       arm_ready,
-    input  slot_t                                      arm_slot,
-    input  occ_cfg_t                                   arm_cfg,
-    input  logic                                       cell_abort,
-    output logic                                       marker,
-    output subframe_t                                  subframe,
+    input  logic                                        arm_valid,
+    output logic                                        arm_ready,
+    input  slot_t                                       arm_slot,
+    input  occ_cfg_t                                    arm_cfg,
+    input  logic                                        cell_abort,
+    output logic                                        marker,
+    output subframe_t                                   subframe,
     // beats of the cell's two lanes
-    input  logic        [          1:0]                beat_valid,
-    input  logic        [          1:0]                beat_ctx,
-    input  logic        [          1:0]                beat_marker,
-    output logic        [          1:0]                feed,
-    output logic        [          1:0]                feed_first,
-    output logic        [          1:0][   PhaseW-1:0] feed_freq,
-    output logic        [          1:0]                feed_short,
-    output logic        [          1:0][          1:0] keep,
-    output logic                                       flush,
-    output logic                                       cap_short,
-    output logic                                       cap_two_reps,
+    input  logic        [          1:0]                 beat_valid,
+    input  logic        [          1:0]                 beat_ctx,
+    input  logic        [          1:0]                 beat_marker,
+    output logic        [          1:0]                 feed,
+    output logic        [          1:0]                 feed_first,
+    output logic        [          1:0][    PhaseW-1:0] feed_freq,
+    output logic        [          1:0]                 feed_short,
+    output logic        [          1:0][           1:0] keep,
+    output logic                                        flush,
+    output logic                                        cap_short,
+    output logic                                        cap_two_reps,
     // write queues of the two lanes
-    input  logic        [          1:0]                wr_valid,
-    input  logic        [          1:0]                wr_rep,
-    input  logic        [          1:0]                wr_bank,
-    input  logic        [          1:0][BankAddrW-1:0] wr_addr,
-    input  logic        [          1:0][    WordW-1:0] wr_data,
-    input  logic        [          1:0]                wr_last,
-    input  logic        [          1:0][  SampleW-2:0] wr_peak,
-    output logic        [          1:0]                wr_pop,
+    input  logic        [          1:0]                 wr_valid,
+    input  logic        [          1:0]                 wr_rep,
+    input  logic        [          1:0]                 wr_bank,
+    input  logic        [          1:0][ BankAddrW-1:0] wr_addr,
+    input  logic        [          1:0][     WordW-1:0] wr_data,
+    input  logic        [          1:0]                 wr_last,
+    input  logic        [          1:0][   SampleW-2:0] wr_peak,
+    input  logic        [          1:0][EnergyLenW-1:0] wr_energy_len,
+    output logic        [          1:0]                 wr_pop,
     // capture memory writes
-    output logic        [ NumBanks-1:0]                cap_we,
-    output half_t                                      cap_half,
-    output logic        [ NumBanks-1:0][BankAddrW-1:0] cap_addr,
-    output logic        [ NumBanks-1:0][    WordW-1:0] cap_data,
+    output logic        [ NumBanks-1:0]                 cap_we,
+    output half_t                                       cap_half,
+    output logic        [ NumBanks-1:0][ BankAddrW-1:0] cap_addr,
+    output logic        [ NumBanks-1:0][     WordW-1:0] cap_data,
     // half ownership
-    input  half_state_e [NumHalves-1:0]                half_state,
-    output logic                                       take_req,
-    output half_t                                      take_half,
-    input  logic                                       take_grant,
-    output logic                                       done_req,
-    output half_t                                      done_half,
-    input  logic                                       done_grant,
-    output logic                                       free_req,
-    output half_t                                      free_half,
-    input  logic                                       free_grant,
+    input  half_state_e [NumHalves-1:0]                 half_state,
+    output logic                                        take_req,
+    output half_t                                       take_half,
+    input  logic                                        take_grant,
+    output logic                                        done_req,
+    output half_t                                       done_half,
+    input  logic                                        done_grant,
+    output logic                                        free_req,
+    output half_t                                       free_half,
+    input  logic                                        free_grant,
     // transform jobs and capture events
-    output logic                                       job_valid,
-    output fft_job_t                                   job,
-    input  logic                                       job_ready,
-    output logic                                       evt_valid,
-    output cap_evt_t                                   evt,
-    input  logic                                       evt_pop,
-    output logic                                       stream_error,
-    output logic                                       overrun
+    output logic                                        job_valid,
+    output fft_job_t                                    job,
+    input  logic                                        job_ready,
+    output logic                                        evt_valid,
+    output cap_evt_t                                    evt,
+    input  logic                                        evt_pop,
+    output logic                                        stream_error,
+    output logic                                        overrun
 );
 
   localparam int unsigned Streams = NumAntennas;
@@ -226,6 +227,7 @@ module ykp_fe_cell
   logic [1:0] rep_done_q;
   logic [1:0][Streams-1:0] ant_done_q;
   logic [Streams-1:0][PeakW-1:0] peak_q;
+  logic [Streams-1:0][EnergyLenW-1:0] energy_len_q;
   logic [Streams-1:0] started_q;
   logic [SampleCountW-1:0] elapsed_q;
   logic [6:0] rate_q;
@@ -429,6 +431,7 @@ module ykp_fe_cell
     for (int a = 0; a < Streams; a++) begin
       if (pick_last[a]) begin
         peak_q[a] <= wr_peak[pick];
+        energy_len_q[a] <= wr_energy_len[pick];
       end
     end
   end
@@ -513,6 +516,7 @@ module ykp_fe_cell
     job_in.short_seq = cap_short_q;
     for (int a = 0; a < Streams; a++) begin
       job_in.peak[a] = {1'b0, peak_q[a]};
+      job_in.energy_len[a] = energy_len_q[a];
     end
   end
 

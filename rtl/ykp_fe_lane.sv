@@ -3,31 +3,32 @@ module ykp_fe_lane
 #(
     parameter int unsigned Lane = 0
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 tvalid,
-    input  logic [    CplxW-1:0] tdata,
-    input  logic [   TuserW-1:0] tuser,
-    output logic                 lane_error,
-    output logic                 beat_valid,
-    output logic                 beat_ctx,
-    output logic                 beat_marker,
-    input  logic                 feed,
-    input  logic                 feed_first,
-    input  logic [   PhaseW-1:0] feed_freq,
-    input  logic                 feed_short,
-    input  logic [          1:0] keep,
-    input  logic                 flush,
-    input  logic                 cap_short,
-    input  logic                 cap_two_reps,
-    output logic                 wr_valid,
-    output logic                 wr_rep,
-    output logic                 wr_bank,
-    output logic [BankAddrW-1:0] wr_addr,
-    output logic [    WordW-1:0] wr_data,
-    output logic                 wr_last,
-    output logic [  SampleW-2:0] wr_peak,
-    input  logic                 wr_pop
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  tvalid,
+    input  logic [     CplxW-1:0] tdata,
+    input  logic [    TuserW-1:0] tuser,
+    output logic                  lane_error,
+    output logic                  beat_valid,
+    output logic                  beat_ctx,
+    output logic                  beat_marker,
+    input  logic                  feed,
+    input  logic                  feed_first,
+    input  logic [    PhaseW-1:0] feed_freq,
+    input  logic                  feed_short,
+    input  logic [           1:0] keep,
+    input  logic                  flush,
+    input  logic                  cap_short,
+    input  logic                  cap_two_reps,
+    output logic                  wr_valid,
+    output logic                  wr_rep,
+    output logic                  wr_bank,
+    output logic [ BankAddrW-1:0] wr_addr,
+    output logic [     WordW-1:0] wr_data,
+    output logic                  wr_last,
+    output logic [   SampleW-2:0] wr_peak,
+    output logic [EnergyLenW-1:0] wr_energy_len,
+    input  logic                  wr_pop
 );
 
   localparam int unsigned Contexts = 2;
@@ -35,6 +36,9 @@ module ykp_fe_lane
   localparam int unsigned IndexW = 12;
   localparam int unsigned KeptW = 11;
   localparam int unsigned WrQueueDepth = 4;
+  localparam int unsigned SquareW = 2 * SampleW;
+  localparam int unsigned EnergyW = 42;
+  localparam int unsigned EnergyDelay = 4;
   localparam logic [IndexW-1:0] SkipLong = 12'd22;
   localparam logic [IndexW-1:0] SkipShort = 12'd13;
   localparam logic [CellW-1:0] LaneCell = CellW'(Lane / 2);
@@ -201,6 +205,86 @@ module ykp_fe_lane
     kept_data_q  <= dec_data;
   end
 
+  // block energy
+  // One multiplier squares I in the cycle of a kept sample and Q in the next. Kept samples
+  // come at least two cycles apart, because the final stage needs more than that per output.
+  typedef struct packed {
+    logic valid;
+    logic ctx;
+    logic [KeptW-1:0] index;
+    cplx_t data;
+  } kept_t;
+
+  kept_t delay_q[EnergyDelay];
+  logic signed [SampleW-1:0] square_q_q;
+  logic signed [SampleW-1:0] square_operand;
+  logic signed [SquareW-1:0] square;
+  logic [SquareW-2:0] square_i_q;
+  logic [EnergyW-1:0] energy_q[Contexts];
+  logic [EnergyW-1:0] energy_base;
+  logic [PointW-1:0] delay_position;
+  logic unused_square_sign;
+
+  assign square_operand = delay_q[0].valid ? square_q_q : kept_data_q.i;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int d = 0; d < EnergyDelay; d++) begin
+        delay_q[d].valid <= 1'b0;
+      end
+    end else begin
+      delay_q[0].valid <= kept_valid_q;
+      for (int d = 1; d < EnergyDelay; d++) begin
+        delay_q[d].valid <= delay_q[d-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    delay_q[0].ctx   <= kept_ctx_q;
+    delay_q[0].index <= kept_index_q;
+    delay_q[0].data  <= kept_data_q;
+    for (int d = 1; d < EnergyDelay; d++) begin
+      delay_q[d].ctx   <= delay_q[d-1].ctx;
+      delay_q[d].index <= delay_q[d-1].index;
+      delay_q[d].data  <= delay_q[d-1].data;
+    end
+    square_q_q <= kept_data_q.q;
+  end
+
+  ykp_fe_mult #(
+      .AW(SampleW),
+      .BW(SampleW)
+  ) u_square (
+      .clk    (clk),
+      .a      (square_operand),
+      .b      (square_operand),
+      .product(square)
+  );
+
+  // squares are never negative
+  assign unused_square_sign = square[SquareW-1];
+  assign delay_position = cap_short ? {2'b00, delay_q[2].index[7:0]} : delay_q[2].index[PointW-1:0];
+  assign energy_base = (delay_position == '0) ? '0 : energy_q[delay_q[2].ctx];
+
+  always_ff @(posedge clk) begin
+    square_i_q <= square[SquareW-2:0];
+    if (delay_q[2].valid) begin
+      energy_q[delay_q[2].ctx] <= energy_base + EnergyW'(square_i_q) + EnergyW'(square[SquareW-2:0]);
+    end
+  end
+
+  function automatic logic [EnergyLenW-1:0] bit_length(input logic [EnergyW-1:0] value);
+    logic [EnergyLenW-1:0] length;
+    length = '0;
+    for (int b = 0; b < EnergyW; b++) begin
+      if (value[b]) begin
+        length = EnergyLenW'(b + 1);
+      end
+    end
+    return length;
+  endfunction
+
   // pairing into words and block peak
   function automatic logic [PeakW-1:0] magnitude(input cplx_t value);
     logic [PeakW-1:0] mag_i;
@@ -210,33 +294,35 @@ module ykp_fe_lane
     return (mag_i > mag_q) ? mag_i : mag_q;
   endfunction
 
+  kept_t late;
   cplx_t even_q[Contexts];
   logic [PeakW-1:0] peak_q[Contexts];
   logic [PointW-1:0] position;
   logic [PeakW-1:0] sample_mag;
   logic [PeakW-1:0] peak_next;
-  logic kept_valid;
+  logic late_valid;
   logic push;
   logic wr_rep_in;
   logic [BankAddrW-1:0] wr_addr_in;
   logic wr_last_in;
 
-  assign kept_valid = kept_valid_q && !flush;
-  assign position = cap_short ? {2'b00, kept_index_q[7:0]} : kept_index_q[PointW-1:0];
-  assign sample_mag = magnitude(kept_data_q);
-  assign peak_next = (position == '0) || (sample_mag > peak_q[kept_ctx_q]) ?
-      sample_mag : peak_q[kept_ctx_q];
-  assign push = kept_valid && position[0];
-  assign wr_rep_in = !cap_short && kept_index_q[KeptW-1];
+  assign late = delay_q[EnergyDelay-1];
+  assign late_valid = late.valid && !flush;
+  assign position = cap_short ? {2'b00, late.index[7:0]} : late.index[PointW-1:0];
+  assign sample_mag = magnitude(late.data);
+  assign peak_next = (position == '0) || (sample_mag > peak_q[late.ctx]) ?
+      sample_mag : peak_q[late.ctx];
+  assign push = late_valid && position[0];
+  assign wr_rep_in = !cap_short && late.index[KeptW-1];
   assign wr_addr_in = {LaneAntHigh, position[PointW-1:1]};
   assign wr_last_in = cap_short ? (position == PointW'(FftShort - 1)) :
       (position == PointW'(FftLong - 1));
 
   always_ff @(posedge clk) begin
-    if (kept_valid) begin
-      peak_q[kept_ctx_q] <= peak_next;
+    if (late_valid) begin
+      peak_q[late.ctx] <= peak_next;
       if (!position[0]) begin
-        even_q[kept_ctx_q] <= kept_data_q;
+        even_q[late.ctx] <= late.data;
       end
     end
   end
@@ -249,6 +335,7 @@ module ykp_fe_lane
     logic [WordW-1:0] data;
     logic last;
     logic [PeakW-1:0] peak;
+    logic [EnergyLenW-1:0] energy_len;
   } wr_entry_t;
 
   wr_entry_t wr_in;
@@ -258,11 +345,12 @@ module ykp_fe_lane
 
   assign wr_in = '{
           rep: wr_rep_in,
-          bank: kept_ctx_q,
+          bank: late.ctx,
           addr: wr_addr_in,
-          data: {kept_data_q, even_q[kept_ctx_q]},
+          data: {late.data, even_q[late.ctx]},
           last: wr_last_in,
-          peak: peak_next
+          peak: peak_next,
+          energy_len: bit_length(energy_q[late.ctx])
       };
 
   ykp_fe_fifo #(
@@ -281,11 +369,12 @@ module ykp_fe_lane
   );
 
   assign wr_valid = !wr_empty && !flush;
-  assign wr_rep   = wr_head.rep;
-  assign wr_bank  = wr_head.bank;
-  assign wr_addr  = wr_head.addr;
-  assign wr_data  = wr_head.data;
-  assign wr_last  = wr_head.last;
-  assign wr_peak  = wr_head.peak;
+  assign wr_rep = wr_head.rep;
+  assign wr_bank = wr_head.bank;
+  assign wr_addr = wr_head.addr;
+  assign wr_data = wr_head.data;
+  assign wr_last = wr_head.last;
+  assign wr_peak = wr_head.peak;
+  assign wr_energy_len = wr_head.energy_len;
 
 endmodule
