@@ -58,6 +58,7 @@ ykp_nco.sv
 ykp_pdp.sv
 ykp_ram_1p.sv
 ykp_ram_2p.sv
+ykp_ram_dp.sv
 ykp_regs.sv
 ykp_rootgen.sv
 ykp_rootgen_lane.sv

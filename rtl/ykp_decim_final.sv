@@ -5,21 +5,22 @@ module ykp_decim_final
     parameter int unsigned OutW  = 16,
     parameter int unsigned Shift = 19
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   in_valid,
-    input  logic                   in_ctx,
-    input  logic                   in_first,
-    input  logic                   in_short,
-    input  logic signed [ InW-1:0] in_i,
-    input  logic signed [ InW-1:0] in_q,
-    output logic                   out_valid,
-    output logic                   out_ctx,
-    output logic                   out_first,
-    output logic signed [OutW-1:0] out_i,
-    output logic signed [OutW-1:0] out_q
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic        [     1:0]          in_valid,
+    input  logic        [     1:0]          in_ctx,
+    input  logic        [     1:0]          in_first,
+    input  logic        [     1:0]          in_short,
+    input  logic        [     1:0][InW-1:0] in_i,
+    input  logic        [     1:0][InW-1:0] in_q,
+    output logic        [     1:0]          out_valid,
+    output logic                            out_ctx,
+    output logic                            out_first,
+    output logic signed [OutW-1:0]          out_i,
+    output logic signed [OutW-1:0]          out_q
 );
 
+  localparam int unsigned Lanes = 2;
   localparam int unsigned Contexts = 2;
   localparam int unsigned Slots = 3;
   localparam int unsigned GroupW = 5;
@@ -27,13 +28,16 @@ module ykp_decim_final
   localparam int unsigned Entries = 1 << AddrW;
   localparam int unsigned FillW = 6;
   localparam int unsigned TapW = 6;
-  localparam int unsigned IterW = 5;
-  localparam int unsigned LongIters = (LongTaps + 2) / 3;
-  localparam int unsigned ShortIters = (ShortTaps + 1) / 2;
+  localparam int unsigned IterW = 4;
+  localparam int unsigned LongIters = ((LongTaps + 1) / 2 + Slots - 1) / Slots;
+  localparam int unsigned ShortIters = ((ShortTaps + 1) / 2 + 1) / 2;
+  localparam int unsigned LongMirror = (LongTaps - 3) / 3;
+  localparam int unsigned ShortMirror = (ShortTaps - 3) / 2;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned SampleBits = 2 * InW;
   localparam int unsigned WordW = Slots * SampleBits;
-  localparam int unsigned ProductW = InW + CoefW;
+  localparam int unsigned PairW = InW + 1;
+  localparam int unsigned ProductW = PairW + CoefW;
   localparam int unsigned SumW = ProductW + 2;
   localparam int unsigned AccW = SumW + 4;
   localparam int unsigned LowW = AccW / 2;
@@ -63,18 +67,20 @@ module ykp_decim_final
     logic signed [InW-1:0] i;
   } sample_t;
 
-  // one iteration on its way through the read and multiply pipeline
+  // one iteration on its way through the read pipeline
   typedef struct packed {
     logic valid;
-    logic bypass;
     logic first_iter;
     logic last_iter;
+    logic lane;
     logic ctx;
     logic run_first;
     logic short_seq;
     logic [FillW-1:0] fill;
-    logic [Slots-1:0] used;
+    logic [Slots-1:0] use_forward;
+    logic [Slots-1:0] use_mirror;
     logic [Slots-1:0][TapW-1:0] tap;
+    logic [Slots-1:0][TapW-1:0] mirror_tap;
   } iter_t;
 
   // what the multiply and accumulate stages need of it
@@ -82,178 +88,167 @@ module ykp_decim_final
     logic valid;
     logic first_iter;
     logic last_iter;
+    logic lane;
     logic ctx;
     logic run_first;
   } tail_t;
 
-  // input side: phase, group and fill per context
-  logic [1:0] next_phase_q[Contexts];
-  logic [GroupW-1:0] next_group_q[Contexts];
-  logic [FillW-1:0] fill_q[Contexts];
-  logic [Contexts-1:0] short_q;
+  // input side of each lane: phase, group, fill and staging per context
+  // Word g holds samples R*g, R*g - 1 and R*g - 2 in slots 0, 1 and 2. Phase p goes to slot
+  // R - p, so a group is complete when its phase 0 sample arrives. With R = 2 slot 2 repeats
+  // slot 0 of the group before, which lets the short filter fold its taps like the long one.
+  logic [1:0] next_phase_q[Lanes][Contexts];
+  logic [GroupW-1:0] next_group_q[Lanes][Contexts];
+  logic [FillW-1:0] fill_q[Lanes][Contexts];
+  logic [Contexts-1:0] short_q[Lanes];
+  sample_t stage_q[Lanes][Contexts][1:Slots-1];
 
-  logic short_now;
-  logic [1:0] phase_now;
-  logic [1:0] last_phase;
-  logic [GroupW-1:0] group_now;
-  logic [FillW-1:0] fill_now;
+  logic [Lanes-1:0] short_now;
+  logic [Lanes-1:0][1:0] phase_now;
+  logic [Lanes-1:0][GroupW-1:0] group_now;
+  logic [Lanes-1:0][FillW-1:0] fill_now;
+  logic [Lanes-1:0] word_write;
+  sample_t [Lanes-1:0][Slots-1:0] word_in;
+  job_t [Lanes-1:0] job_in;
 
-  assign short_now = in_first ? in_short : short_q[in_ctx];
-  assign phase_now = in_first ? 2'd0 : next_phase_q[in_ctx];
-  // a new run starts on a fresh group so that jobs of the old run keep their samples
-  assign group_now = in_first ? next_group_q[in_ctx] + 1'b1 : next_group_q[in_ctx];
-  assign last_phase = short_now ? 2'd1 : 2'd2;
-  assign fill_now = in_first ? FillW'(1) :
-      (&fill_q[in_ctx]) ? fill_q[in_ctx] : fill_q[in_ctx] + 1'b1;
+  for (genvar l = 0; l < Lanes; l++) begin : g_input
+    logic [1:0] last_phase;
+    logic stage_slot;
+    sample_t in_sample;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < Contexts; c++) begin
-        next_phase_q[c] <= '0;
-        next_group_q[c] <= '0;
-        fill_q[c] <= '0;
-      end
-      short_q <= '0;
-    end else if (in_valid) begin
-      next_phase_q[in_ctx] <= (phase_now == last_phase) ? 2'd0 : phase_now + 1'b1;
-      next_group_q[in_ctx] <= (phase_now == last_phase) ? group_now + 1'b1 : group_now;
-      fill_q[in_ctx] <= fill_now;
-      short_q[in_ctx] <= short_now;
-    end
-  end
+    assign short_now[l] = in_first[l] ? in_short[l] : short_q[l][in_ctx[l]];
+    assign phase_now[l] = in_first[l] ? 2'd0 : next_phase_q[l][in_ctx[l]];
+    // a new run starts on a fresh group so that jobs of the old run keep their samples
+    assign group_now[l] = in_first[l] ? next_group_q[l][in_ctx[l]] + 1'b1 :
+        next_group_q[l][in_ctx[l]];
+    assign last_phase = short_now[l] ? 2'd1 : 2'd2;
+    assign fill_now[l] = in_first[l] ? FillW'(1) :
+        (&fill_q[l][in_ctx[l]]) ? fill_q[l][in_ctx[l]] : fill_q[l][in_ctx[l]] + 1'b1;
 
-  // staging of the older samples of a group
-  // word g holds samples R*g, R*g - 1 and R*g - 2 in slots 0, 1 and 2; phase p goes to
-  // slot R - p, so a group is complete when its phase 0 sample arrives
-  sample_t in_sample;
-  sample_t stage_q[Contexts][1:Slots-1];
-  sample_t [Slots-1:0] word_in;
-  logic stage_slot;
-
-  assign in_sample  = '{i: in_i, q: in_q};
-  assign stage_slot = short_now || (phase_now == 2'd2);
-
-  always_ff @(posedge clk) begin
-    if (in_valid && (phase_now != 2'd0)) begin
-      if (stage_slot) begin
-        stage_q[in_ctx][1] <= in_sample;
-      end else begin
-        stage_q[in_ctx][2] <= in_sample;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int c = 0; c < Contexts; c++) begin
+          next_phase_q[l][c] <= '0;
+          next_group_q[l][c] <= '0;
+          fill_q[l][c] <= '0;
+        end
+        short_q[l] <= '0;
+      end else if (in_valid[l]) begin
+        next_phase_q[l][in_ctx[l]] <= (phase_now[l] == last_phase) ? 2'd0 : phase_now[l] + 1'b1;
+        next_group_q[l][in_ctx[l]] <= (phase_now[l] == last_phase) ? group_now[l] + 1'b1 :
+            group_now[l];
+        fill_q[l][in_ctx[l]] <= fill_now[l];
+        short_q[l][in_ctx[l]] <= short_now[l];
       end
     end
+
+    // staging of the older samples of a group
+    assign in_sample  = '{i: in_i[l], q: in_q[l]};
+    assign stage_slot = short_now[l] || (phase_now[l] == 2'd2);
+
+    always_ff @(posedge clk) begin
+      if (in_valid[l]) begin
+        if (phase_now[l] != 2'd0) begin
+          if (stage_slot) begin
+            stage_q[l][in_ctx[l]][1] <= in_sample;
+          end else begin
+            stage_q[l][in_ctx[l]][2] <= in_sample;
+          end
+        end else if (short_now[l]) begin
+          stage_q[l][in_ctx[l]][2] <= in_sample;
+        end
+      end
+    end
+
+    assign word_in[l] = {stage_q[l][in_ctx[l]][2], stage_q[l][in_ctx[l]][1], in_sample};
+    assign word_write[l] = in_valid[l] && (phase_now[l] == 2'd0);
+    assign job_in[l] = '{
+            ctx: in_ctx[l],
+            first: in_first[l],
+            short_seq: short_now[l],
+            group: group_now[l],
+            fill: fill_now[l]
+        };
   end
 
-  assign word_in = {stage_q[in_ctx][2], stage_q[in_ctx][1], in_sample};
+  // job queues, one per lane
+  job_t [Lanes-1:0] job_head;
+  logic [Lanes-1:0] job_pop;
+  logic [Lanes-1:0] job_empty;
+  logic [Lanes-1:0] unused_job_full;
 
-  // history of complete groups
-  logic word_write;
-  logic read_en;
-  logic [AddrW-1:0] read_addr;
-  sample_t [Slots-1:0] word_read;
+  for (genvar l = 0; l < Lanes; l++) begin : g_jobs
+    ykp_fe_fifo #(
+        .Width($bits(job_t)),
+        .Depth(QueueDepth)
+    ) u_jobs (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (1'b0),
+        .push     (word_write[l]),
+        .push_data(job_in[l]),
+        .pop      (job_pop[l]),
+        .pop_data (job_head[l]),
+        .empty    (job_empty[l]),
+        .full     (unused_job_full[l])
+    );
+  end
 
-  assign word_write = in_valid && (phase_now == 2'd0);
-
-  ykp_ram_2p #(
-      .Depth(Entries),
-      .Width(WordW)
-  ) u_history (
-      .clk    (clk),
-      .wr_en  (word_write),
-      .wr_addr({in_ctx, group_now}),
-      .wr_data(word_in),
-      .rd_en  (read_en),
-      .rd_addr(read_addr),
-      .rd_data(word_read)
-  );
-
-  // job queue
-  job_t job_in;
-  job_t job_head;
-  logic job_push;
-  logic job_pop;
-  logic job_empty;
-  logic unused_job_full;
-  logic bypass;
-
-  assign job_in = '{
-          ctx: in_ctx,
-          first: in_first,
-          short_seq: short_now,
-          group: group_now,
-          fill: fill_now
-      };
-
-  ykp_fe_fifo #(
-      .Width($bits(job_t)),
-      .Depth(QueueDepth)
-  ) u_jobs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .push(job_push),
-      .push_data(job_in),
-      .pop(job_pop),
-      .pop_data(job_head),
-      .empty(job_empty),
-      .full(unused_job_full)
-  );
-
-  // issue: one group per cycle
-  // A job that finds the engine and its read pipeline idle takes its newest group straight
-  // from the input and staging registers, so the read latency of the history is hidden.
+  // engine: one iteration per cycle, a forward and a mirror group per iteration
+  // Port b of a lane's history also takes that lane's group writes. A write wins and the
+  // engine waits a cycle when it is working on the same lane.
   logic active_q;
-  logic issued_q;
+  logic lane_q;
   job_t job_q;
   logic [IterW-1:0] iter_q;
+  logic turn_q;
   logic last_iter;
-  job_t issue_job;
-  logic [IterW-1:0] issue_iter;
-  logic issue;
+  logic blocked;
+  logic advance;
+  logic take;
+  logic take_lane;
 
-  assign bypass = word_write && job_empty && !active_q && !issued_q;
-  assign job_push = word_write && !bypass;
   assign last_iter = job_q.short_seq ? (iter_q == IterW'(ShortIters - 1)) :
       (iter_q == IterW'(LongIters - 1));
-  assign job_pop = !job_empty && (!active_q || last_iter);
-
-  assign issue_job = bypass ? job_in : job_q;
-  assign issue_iter = bypass ? IterW'(1) : iter_q;
-  assign issue = bypass || active_q;
+  assign blocked = word_write[lane_q];
+  assign advance = active_q && !blocked;
+  assign take = (|(~job_empty)) && (!active_q || (advance && last_iter));
+  assign take_lane = !job_empty[1] && (turn_q || job_empty[0]);
+  assign job_pop = take ? (take_lane ? 2'b10 : 2'b01) : 2'b00;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      issued_q <= 1'b0;
-      iter_q <= '0;
+      lane_q <= 1'b0;
       job_q <= '0;
+      iter_q <= '0;
+      turn_q <= 1'b0;
     end else begin
-      issued_q <= issue;
-      if (bypass) begin
+      if (take) begin
         active_q <= 1'b1;
-        iter_q   <= IterW'(2);
-        job_q    <= job_in;
-      end else if (job_pop) begin
-        active_q <= 1'b1;
+        lane_q   <= take_lane;
+        job_q    <= job_head[take_lane];
         iter_q   <= '0;
-        job_q    <= job_head;
-      end else if (active_q) begin
+        turn_q   <= !take_lane;
+      end else if (advance) begin
         active_q <= !last_iter;
         iter_q   <= iter_q + 1'b1;
       end
     end
   end
 
-  // taps of one iteration; the check against the run's fill waits for the operand stage
-  function automatic iter_t make_iter(input logic ctx, input logic run_first, input logic short_seq,
-                                      input logic [FillW-1:0] fill, input logic [IterW-1:0] iter,
-                                      input logic valid, input logic from_input);
+  // taps of one iteration; forward slot s pairs with mirror slot 2 - s
+  function automatic iter_t make_iter(input logic valid, input logic lane, input logic ctx,
+                                      input logic run_first, input logic short_seq,
+                                      input logic [FillW-1:0] fill, input logic [IterW-1:0] iter);
     iter_t result;
     logic [TapW-1:0] tap;
+    logic [TapW-1:0] mirror_tap;
     result.valid = valid;
-    result.bypass = from_input;
     result.first_iter = (iter == '0);
     result.last_iter = short_seq ? (iter == IterW'(ShortIters - 1)) :
         (iter == IterW'(LongIters - 1));
+    result.lane = lane;
     result.ctx = ctx;
     result.run_first = run_first;
     result.short_seq = short_seq;
@@ -261,25 +256,55 @@ module ykp_decim_final
     for (int s = 0; s < Slots; s++) begin
       if (short_seq) begin
         tap = TapW'({iter, 1'b0}) + TapW'(s);
-        result.used[s] = (s < 2) && (tap < TapW'(ShortTaps));
+        mirror_tap = TapW'(ShortTaps - 1) - tap;
+        result.use_forward[s] = (s < 2) && (tap <= mirror_tap);
       end else begin
         tap = TapW'({iter, 1'b0}) + TapW'(iter) + TapW'(s);
-        result.used[s] = (tap < TapW'(LongTaps));
+        mirror_tap = TapW'(LongTaps - 1) - tap;
+        result.use_forward[s] = (tap <= mirror_tap);
       end
-      result.used[s] = result.used[s] && valid;
-      result.tap[s]  = tap;
+      result.use_mirror[s] = result.use_forward[s] && (tap < mirror_tap);
+      result.tap[s] = tap;
+      result.mirror_tap[s] = mirror_tap;
     end
     return result;
   endfunction
 
-  assign read_en   = issue;
-  assign read_addr = {issue_job.ctx, issue_job.group - GroupW'(issue_iter)};
+  logic [GroupW-1:0] forward_group;
+  logic [GroupW-1:0] mirror_group;
 
-  // read pipeline; the bypassed first group joins it where the read data of the
-  // previous cycle's request would be, a slot left free by the bypass condition
+  assign forward_group = job_q.group - GroupW'(iter_q);
+  assign mirror_group = job_q.group - (job_q.short_seq ? GroupW'(ShortMirror) :
+      GroupW'(LongMirror)) + GroupW'(iter_q);
+
+  // group histories
+  sample_t [Lanes-1:0][Slots-1:0] forward_word;
+  sample_t [Lanes-1:0][Slots-1:0] mirror_word;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_history
+    logic engine_here;
+
+    assign engine_here = advance && (lane_q == 1'(l));
+
+    ykp_ram_dp #(
+        .Depth(Entries),
+        .Width(WordW)
+    ) u_history (
+        .clk    (clk),
+        .a_en   (engine_here),
+        .a_addr ({job_q.ctx, forward_group}),
+        .a_data (forward_word[l]),
+        .b_en   (word_write[l] || engine_here),
+        .b_we   (word_write[l]),
+        .b_addr (word_write[l] ? {in_ctx[l], group_now[l]} : {job_q.ctx, mirror_group}),
+        .b_wdata(word_in[l]),
+        .b_data (mirror_word[l])
+    );
+  end
+
+  // read pipeline
   iter_t read1_q;
   iter_t read2_q;
-  sample_t [Slots-1:0] bypass_word_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -287,34 +312,22 @@ module ykp_decim_final
       read2_q <= '0;
     end else begin
       read1_q <= make_iter(
-          issue_job.ctx,
-          issue_job.first,
-          issue_job.short_seq,
-          issue_job.fill,
-          issue_iter,
-          issue,
-          1'b0
+          advance, lane_q, job_q.ctx, job_q.first, job_q.short_seq, job_q.fill, iter_q
       );
-      read2_q <= bypass ? make_iter(
-          in_ctx, in_first, short_now, fill_now, '0, 1'b1, 1'b1
-      ) : read1_q;
+      read2_q <= read1_q;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (bypass) begin
-      bypass_word_q <= word_in;
-    end
-  end
-
-  // operand registers
+  // operands: symmetric pair sums and their coefficients
   tail_t op_side_q;
-  sample_t [Slots-1:0] op_word;
-  logic signed [InW-1:0] op_i_q[Slots];
-  logic signed [InW-1:0] op_q_q[Slots];
+  sample_t [Slots-1:0] forward;
+  sample_t [Slots-1:0] mirror;
+  logic signed [PairW-1:0] op_i_q[Slots];
+  logic signed [PairW-1:0] op_q_q[Slots];
   logic signed [CoefW-1:0] op_coef_q[Slots];
 
-  assign op_word = read2_q.bypass ? bypass_word_q : word_read;
+  assign forward = forward_word[read2_q.lane];
+  assign mirror  = mirror_word[read2_q.lane];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -324,6 +337,7 @@ module ykp_decim_final
           valid: read2_q.valid,
           first_iter: read2_q.first_iter,
           last_iter: read2_q.last_iter,
+          lane: read2_q.lane,
           ctx: read2_q.ctx,
           run_first: read2_q.run_first
       };
@@ -332,13 +346,17 @@ module ykp_decim_final
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < Slots; s++) begin
-      if (read2_q.used[s] && (read2_q.tap[s] < read2_q.fill)) begin
-        op_i_q[s] <= op_word[s].i;
-        op_q_q[s] <= op_word[s].q;
+      logic forward_ok;
+      logic mirror_ok;
+      forward_ok = read2_q.use_forward[s] && (read2_q.tap[s] < read2_q.fill);
+      mirror_ok  = read2_q.use_mirror[s] && (read2_q.mirror_tap[s] < read2_q.fill);
+      op_i_q[s] <= (forward_ok ? PairW'(forward[s].i) : '0) +
+          (mirror_ok ? PairW'(mirror[Slots-1-s].i) : '0);
+      op_q_q[s] <= (forward_ok ? PairW'(forward[s].q) : '0) +
+          (mirror_ok ? PairW'(mirror[Slots-1-s].q) : '0);
+      if (forward_ok) begin
         op_coef_q[s] <= read2_q.short_seq ? ShortTable[read2_q.tap[s]] : LongTable[read2_q.tap[s]];
       end else begin
-        op_i_q[s] <= '0;
-        op_q_q[s] <= '0;
         op_coef_q[s] <= '0;
       end
     end
@@ -350,7 +368,7 @@ module ykp_decim_final
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     ykp_fe_mult #(
-        .AW(InW),
+        .AW(PairW),
         .BW(CoefW)
     ) u_mult_i (
         .clk    (clk),
@@ -360,7 +378,7 @@ module ykp_decim_final
     );
 
     ykp_fe_mult #(
-        .AW(InW),
+        .AW(PairW),
         .BW(CoefW)
     ) u_mult_q (
         .clk    (clk),
@@ -434,6 +452,7 @@ module ykp_decim_final
   logic [CarryW-1:0] carry_i_q;
   logic [CarryW-1:0] carry_q_q;
   logic acc_valid_q;
+  logic acc_lane_q;
   logic acc_ctx_q;
   logic acc_first_q;
   logic [LowW-1:0] base_i_low;
@@ -468,6 +487,7 @@ module ykp_decim_final
   end
 
   always_ff @(posedge clk) begin
+    acc_lane_q  <= sum_side_q.lane;
     acc_ctx_q   <= sum_side_q.ctx;
     acc_first_q <= sum_side_q.run_first;
   end
@@ -492,9 +512,9 @@ module ykp_decim_final
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      out_valid <= '0;
     end else begin
-      out_valid <= acc_valid_q;
+      out_valid <= acc_valid_q ? (acc_lane_q ? 2'b10 : 2'b01) : 2'b00;
     end
   end
 

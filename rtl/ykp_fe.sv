@@ -41,6 +41,15 @@ module ykp_fe
   logic [NumLanes-1:0][PeakW-1:0] wr_peak;
   logic [NumLanes-1:0][EnergyLenW-1:0] wr_energy_len;
   logic [NumLanes-1:0] wr_pop;
+  logic [NumLanes-1:0] mix_valid;
+  logic [NumLanes-1:0] mix_ctx;
+  logic [NumLanes-1:0] mix_first;
+  logic [NumLanes-1:0] mix_short;
+  cplx_t [NumLanes-1:0] mix_data;
+  logic [NumLanes-1:0] dec_valid;
+  logic [NumCells-1:0] dec_ctx;
+  logic [NumCells-1:0] dec_first;
+  cplx_t [NumCells-1:0] dec_data;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     ykp_fe_lane #(
@@ -63,6 +72,15 @@ module ykp_fe
         .flush        (flush[l/2]),
         .cap_short    (cap_short[l/2]),
         .cap_two_reps (cap_two_reps[l/2]),
+        .mix_valid    (mix_valid[l]),
+        .mix_ctx      (mix_ctx[l]),
+        .mix_first    (mix_first[l]),
+        .mix_short    (mix_short[l]),
+        .mix_data     (mix_data[l]),
+        .dec_valid    (dec_valid[l]),
+        .dec_ctx      (dec_ctx[l/2]),
+        .dec_first    (dec_first[l/2]),
+        .dec_data     (dec_data[l/2]),
         .wr_valid     (wr_valid[l]),
         .wr_rep       (wr_rep[l]),
         .wr_bank      (wr_bank[l]),
@@ -72,6 +90,23 @@ module ykp_fe
         .wr_peak      (wr_peak[l]),
         .wr_energy_len(wr_energy_len[l]),
         .wr_pop       (wr_pop[l])
+    );
+  end
+
+  // decimators, one per cell
+  for (genvar c = 0; c < NumCells; c++) begin : g_decim
+    ykp_decim u_decim (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (mix_valid[2*c+:2]),
+        .in_ctx   (mix_ctx[2*c+:2]),
+        .in_first (mix_first[2*c+:2]),
+        .in_short (mix_short[2*c+:2]),
+        .in_data  (mix_data[2*c+:2]),
+        .out_valid(dec_valid[2*c+:2]),
+        .out_ctx  (dec_ctx[c]),
+        .out_first(dec_first[c]),
+        .out_data (dec_data[c])
     );
   end
 

@@ -3,32 +3,41 @@ module ykp_fe_lane
 #(
     parameter int unsigned Lane = 0
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  tvalid,
-    input  logic [     CplxW-1:0] tdata,
-    input  logic [    TuserW-1:0] tuser,
-    output logic                  lane_error,
-    output logic                  beat_valid,
-    output logic                  beat_ctx,
-    output logic                  beat_marker,
-    input  logic                  feed,
-    input  logic                  feed_first,
-    input  logic [    PhaseW-1:0] feed_freq,
-    input  logic                  feed_short,
-    input  logic [           1:0] keep,
-    input  logic                  flush,
-    input  logic                  cap_short,
-    input  logic                  cap_two_reps,
-    output logic                  wr_valid,
-    output logic                  wr_rep,
-    output logic                  wr_bank,
-    output logic [ BankAddrW-1:0] wr_addr,
-    output logic [     WordW-1:0] wr_data,
-    output logic                  wr_last,
-    output logic [   SampleW-2:0] wr_peak,
-    output logic [EnergyLenW-1:0] wr_energy_len,
-    input  logic                  wr_pop
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   tvalid,
+    input  logic  [     CplxW-1:0] tdata,
+    input  logic  [    TuserW-1:0] tuser,
+    output logic                   lane_error,
+    output logic                   beat_valid,
+    output logic                   beat_ctx,
+    output logic                   beat_marker,
+    input  logic                   feed,
+    input  logic                   feed_first,
+    input  logic  [    PhaseW-1:0] feed_freq,
+    input  logic                   feed_short,
+    input  logic  [           1:0] keep,
+    input  logic                   flush,
+    input  logic                   cap_short,
+    input  logic                   cap_two_reps,
+    output logic                   mix_valid,
+    output logic                   mix_ctx,
+    output logic                   mix_first,
+    output logic                   mix_short,
+    output cplx_t                  mix_data,
+    input  logic                   dec_valid,
+    input  logic                   dec_ctx,
+    input  logic                   dec_first,
+    input  cplx_t                  dec_data,
+    output logic                   wr_valid,
+    output logic                   wr_rep,
+    output logic                   wr_bank,
+    output logic  [ BankAddrW-1:0] wr_addr,
+    output logic  [     WordW-1:0] wr_data,
+    output logic                   wr_last,
+    output logic  [   SampleW-2:0] wr_peak,
+    output logic  [EnergyLenW-1:0] wr_energy_len,
+    input  logic                   wr_pop
 );
 
   localparam int unsigned Contexts = 2;
@@ -99,13 +108,7 @@ module ykp_fe_lane
     feed_data_q  <= beat_data_q;
   end
 
-  // mixer
-  logic  mix_valid;
-  logic  mix_ctx;
-  logic  mix_first;
-  logic  mix_short;
-  cplx_t mix_data;
-
+  // mixer; the decimator is shared by the cell's two lanes
   ykp_nco u_nco (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -120,26 +123,6 @@ module ykp_fe_lane
       .out_first(mix_first),
       .out_short(mix_short),
       .out_data (mix_data)
-  );
-
-  // decimator
-  logic  dec_valid;
-  logic  dec_ctx;
-  logic  dec_first;
-  cplx_t dec_data;
-
-  ykp_decim u_decim (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mix_valid),
-      .in_ctx   (mix_ctx),
-      .in_first (mix_first),
-      .in_short (mix_short),
-      .in_data  (mix_data),
-      .out_valid(dec_valid),
-      .out_ctx  (dec_ctx),
-      .out_first(dec_first),
-      .out_data (dec_data)
   );
 
   // output index per context; the first outputs only fill the filters

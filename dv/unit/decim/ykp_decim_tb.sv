@@ -4,21 +4,25 @@ module ykp_decim_tb;
 
   localparam int unsigned MaxLines = 400000;
   localparam int unsigned MaxOutputs = 40000;
-  localparam int unsigned BaseLong = 37;
-  localparam int unsigned BaseShort = 28;
-  localparam int unsigned StepLong = 19;
-  localparam int unsigned StepShort = 10;
+  localparam int unsigned BaseLong = 31;
+  localparam int unsigned BaseShort = 26;
+  localparam int unsigned StepLong = 12;
+  localparam int unsigned StepShort = 7;
+  localparam int unsigned Spread = 2;
+  localparam int unsigned Lanes = 2;
+  // lane 1 repeats lane 0 this many cycles later, with the contexts swapped
+  localparam int unsigned Lag = 3;
 
-  logic  clk;
-  logic  rst_n;
-  logic  in_valid;
-  logic  in_ctx;
-  logic  in_first;
-  logic  in_short;
-  cplx_t in_data;
-  logic  out_valid;
-  logic  out_ctx;
-  logic  out_first;
+  logic clk;
+  logic rst_n;
+  logic [Lanes-1:0] in_valid;
+  logic [Lanes-1:0] in_ctx;
+  logic [Lanes-1:0] in_first;
+  logic [Lanes-1:0] in_short;
+  cplx_t [Lanes-1:0] in_data;
+  logic [Lanes-1:0] out_valid;
+  logic out_ctx;
+  logic out_first;
   cplx_t out_data;
 
   ykp_decim u_dut (
@@ -51,14 +55,14 @@ module ykp_decim_tb;
   int unsigned want_line[MaxOutputs];
   bit want_short[MaxOutputs];
 
-  // per output once its completing input has been driven
-  longint unsigned done_tick[MaxOutputs];
-  int unsigned bound[MaxOutputs];
-  bit exact[MaxOutputs];
-  bit completed[MaxOutputs];
+  // per output and lane once its completing input has been driven
+  longint unsigned done_tick[Lanes][MaxOutputs];
+  int unsigned bound[Lanes][MaxOutputs];
+  bit exact[Lanes][MaxOutputs];
+  bit completed[Lanes][MaxOutputs];
 
-  // outputs completed and not yet seen, per context in order, and their added delay
-  int unsigned pending[2][$];
+  // outputs completed and not yet seen, per lane and context in order, and their added delay
+  int unsigned pending[Lanes][2][$];
   int unsigned pending_count;
   int unsigned pending_delay;
 
@@ -103,11 +107,12 @@ module ykp_decim_tb;
       int unsigned ctx, first, due, short_flag;
       code = $fscanf(fd, "%d %d %h %d %d", ctx, first, want_data[e], due, short_flag);
       if (code != 5) $fatal(1, "bad expected line %0d", e);
-      want_ctx[e]   = ctx[0];
+      want_ctx[e] = ctx[0];
       want_first[e] = first[0];
-      want_line[e]  = due;
+      want_line[e] = due;
       want_short[e] = short_flag[0];
-      completed[e]  = 1'b0;
+      completed[0][e] = 1'b0;
+      completed[1][e] = 1'b0;
     end
     $fclose(fd);
   endtask
@@ -116,40 +121,44 @@ module ykp_decim_tb;
 
   // output monitor
   always @(posedge clk) begin
-    if (rst_n && out_valid) begin
-      int unsigned ctx;
-      ctx = out_ctx;
-      if (pending[ctx].size() == 0) begin
-        failed++;
-        if (printed < 20) begin
-          $error("tick %0d: unexpected output of context %0d", tick, ctx);
-          printed++;
-        end
-      end else begin
-        int unsigned index;
-        longint unsigned latency;
-        bit ok;
-        bit in_time;
-        index = pending[ctx].pop_front();
-        pending_count--;
-        pending_delay -= step_of(index);
-        latency = tick - done_tick[index];
-        ok = out_first == want_first[index] && out_data === want_data[index];
-        if (!ok) data_errors++;
-        if (latency < latency_low[want_short[index]]) latency_low[want_short[index]] = latency;
-        if (latency > latency_high[want_short[index]]) latency_high[want_short[index]] = latency;
-        in_time = exact[index] ? latency == bound[index] : latency <= bound[index];
-        if (exact[index]) exact_checks++;
-        if (!in_time) late_outputs++;
-        if (ok && in_time) passed++;
-        else begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (rst_n && out_valid[lane]) begin
+        int unsigned ctx;
+        ctx = out_ctx;
+        if (pending[lane][ctx].size() == 0) begin
           failed++;
           if (printed < 20) begin
-            $error("tick %0d context %0d: first %0b data %h after %0d cycles", tick, ctx,
-                   out_first, out_data, latency);
-            $display("  expected first %0b data %h after %s%0d cycles", want_first[index],
-                     want_data[index], exact[index] ? "" : "at most ", bound[index]);
+            $error("tick %0d: unexpected output of lane %0d context %0d", tick, lane, ctx);
             printed++;
+          end
+        end else begin
+          int unsigned index;
+          longint unsigned latency;
+          int unsigned base;
+          bit ok;
+          bit in_time;
+          index = pending[lane][ctx].pop_front();
+          pending_count--;
+          pending_delay -= step_of(index);
+          latency = tick - done_tick[lane][index];
+          base = want_short[index] ? BaseShort : BaseLong;
+          ok = out_first == want_first[index] && out_data === want_data[index];
+          if (!ok) data_errors++;
+          if (latency < latency_low[want_short[index]]) latency_low[want_short[index]] = latency;
+          if (latency > latency_high[want_short[index]]) latency_high[want_short[index]] = latency;
+          in_time = latency >= base && latency <= bound[lane][index];
+          if (exact[lane][index]) exact_checks++;
+          if (!in_time) late_outputs++;
+          if (ok && in_time) passed++;
+          else begin
+            failed++;
+            if (printed < 20) begin
+              $error("tick %0d lane %0d context %0d: first %0b data %h after %0d cycles", tick,
+                     lane, ctx, out_first, out_data, latency);
+              $display("  expected first %0b data %h after %0d to %0d cycles", want_first[index],
+                       want_data[index], base, bound[lane][index]);
+              printed++;
+            end
           end
         end
       end
@@ -157,13 +166,16 @@ module ykp_decim_tb;
   end
 
   // an input that completes outputs: their delay bound follows from the outputs still ahead
-  task automatic complete_outputs(int unsigned line, ref int unsigned next);
+  task automatic complete_outputs(int unsigned lane, int unsigned line, ref int unsigned next);
     while (next < output_count && want_line[next] == line) begin
-      done_tick[next] = tick;
-      bound[next] = (want_short[next] ? BaseShort : BaseLong) + pending_delay;
-      exact[next] = pending_count == 0;
-      completed[next] = 1'b1;
-      pending[want_ctx[next]].push_back(next);
+      done_tick[lane][next] = tick;
+      // the lanes take turns, so a later output of the other lane can go first once for this
+      // output and once for every output of its own lane ahead of it
+      bound[lane][next] = (want_short[next] ? BaseShort : BaseLong) + Spread + pending_delay +
+          (pending[lane][0].size() + pending[lane][1].size() + 1) * StepLong;
+      exact[lane][next] = pending_count == 0;
+      completed[lane][next] = 1'b1;
+      pending[lane][want_ctx[next]^lane].push_back(next);
       pending_count++;
       pending_delay += step_of(next);
       next++;
@@ -172,16 +184,18 @@ module ykp_decim_tb;
 
   // outputs completed before a reset must have come out, unless still within their bound
   task automatic reset_pending();
-    for (int ctx = 0; ctx < 2; ctx++) begin
-      while (pending[ctx].size() != 0) begin
-        int unsigned index;
-        index = pending[ctx].pop_front();
-        if (tick - done_tick[index] > bound[index]) begin
-          failed++;
-          if (printed < 20) begin
-            $error("context %0d: output completed at tick %0d missing at reset", ctx,
-                   done_tick[index]);
-            printed++;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int ctx = 0; ctx < 2; ctx++) begin
+        while (pending[lane][ctx].size() != 0) begin
+          int unsigned index;
+          index = pending[lane][ctx].pop_front();
+          if (tick - done_tick[lane][index] > bound[lane][index]) begin
+            failed++;
+            if (printed < 20) begin
+              $error("lane %0d context %0d: output completed at tick %0d missing at reset", lane,
+                     ctx, done_tick[lane][index]);
+              printed++;
+            end
           end
         end
       end
@@ -192,6 +206,7 @@ module ykp_decim_tb;
 
   initial begin
     int unsigned next;
+    int unsigned next_lagged;
     passed = 0;
     failed = 0;
     printed = 0;
@@ -204,33 +219,49 @@ module ykp_decim_tb;
     latency_low = '{1000, 1000};
     latency_high = '{0, 0};
     load_vectors();
-    in_valid = 1'b0;
-    in_ctx = 1'b0;
-    in_first = 1'b0;
-    in_short = 1'b0;
+    in_valid = '0;
+    in_ctx = '0;
+    in_first = '0;
+    in_short = '0;
     in_data = '0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     next = 0;
-    for (int unsigned l = 0; l < line_count; l++) begin
-      if (line_ctrl[l][4] && rst_n) reset_pending();
-      rst_n = !line_ctrl[l][4];
-      in_valid = line_ctrl[l][3];
-      in_ctx = line_ctrl[l][2];
-      in_first = line_ctrl[l][1];
-      in_short = line_ctrl[l][0];
-      in_data = line_data[l];
-      complete_outputs(l, next);
+    next_lagged = 0;
+    for (int unsigned l = 0; l < line_count + Lag; l++) begin
+      int unsigned lagged;
+      if (l < line_count) begin
+        if (line_ctrl[l][4] && rst_n) reset_pending();
+        rst_n = !line_ctrl[l][4];
+        in_valid[0] = line_ctrl[l][3];
+        in_ctx[0] = line_ctrl[l][2];
+        in_first[0] = line_ctrl[l][1];
+        in_short[0] = line_ctrl[l][0];
+        in_data[0] = line_data[l];
+        complete_outputs(0, l, next);
+      end else begin
+        in_valid[0] = 1'b0;
+      end
+      in_valid[1] = 1'b0;
+      if (l >= Lag) begin
+        lagged = l - Lag;
+        in_valid[1] = line_ctrl[lagged][3];
+        in_ctx[1] = !line_ctrl[lagged][2];
+        in_first[1] = line_ctrl[lagged][1];
+        in_short[1] = line_ctrl[lagged][0];
+        in_data[1] = line_data[lagged];
+        complete_outputs(1, lagged, next_lagged);
+      end
       @(negedge clk);
     end
-    in_valid = 1'b0;
+    in_valid = '0;
     repeat (200) @(negedge clk);
     if (pending_count != 0) begin
       failed += pending_count;
       $error("%0d outputs never came", pending_count);
     end
     for (int unsigned e = 0; e < output_count; e++) begin
-      if (!completed[e]) begin
+      if (!completed[0][e] || !completed[1][e]) begin
         failed++;
         $error("output %0d never completed by its input", e);
         break;
