@@ -315,6 +315,11 @@ module ykp_decim_final
           advance, lane_q, job_q.ctx, job_q.first, job_q.short_seq, job_q.fill, iter_q
       );
       read2_q <= read1_q;
+      // the run's fill masks taps before the first sample, ahead of the operand stage
+      for (int s = 0; s < Slots; s++) begin
+        read2_q.use_forward[s] <= read1_q.use_forward[s] && (read1_q.tap[s] < read1_q.fill);
+        read2_q.use_mirror[s]  <= read1_q.use_mirror[s] && (read1_q.mirror_tap[s] < read1_q.fill);
+      end
     end
   end
 
@@ -346,15 +351,11 @@ module ykp_decim_final
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < Slots; s++) begin
-      logic forward_ok;
-      logic mirror_ok;
-      forward_ok = read2_q.use_forward[s] && (read2_q.tap[s] < read2_q.fill);
-      mirror_ok  = read2_q.use_mirror[s] && (read2_q.mirror_tap[s] < read2_q.fill);
-      op_i_q[s] <= (forward_ok ? PairW'(forward[s].i) : '0) +
-          (mirror_ok ? PairW'(mirror[Slots-1-s].i) : '0);
-      op_q_q[s] <= (forward_ok ? PairW'(forward[s].q) : '0) +
-          (mirror_ok ? PairW'(mirror[Slots-1-s].q) : '0);
-      if (forward_ok) begin
+      op_i_q[s] <= (read2_q.use_forward[s] ? PairW'(forward[s].i) : '0) +
+          (read2_q.use_mirror[s] ? PairW'(mirror[Slots-1-s].i) : '0);
+      op_q_q[s] <= (read2_q.use_forward[s] ? PairW'(forward[s].q) : '0) +
+          (read2_q.use_mirror[s] ? PairW'(mirror[Slots-1-s].q) : '0);
+      if (read2_q.use_forward[s]) begin
         op_coef_q[s] <= read2_q.short_seq ? ShortTable[read2_q.tap[s]] : LongTable[read2_q.tap[s]];
       end else begin
         op_coef_q[s] <= '0;
