@@ -32,6 +32,7 @@ module ykp_cell_ctrl
     input  logic                beat_last,
     input  logic                read_pending,
     input  logic                wr_pending,
+    input  logic                fft_owed,
 
     output logic      arm_valid,
     output slot_t     arm_slot,
@@ -401,7 +402,7 @@ module ykp_cell_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settle_q <= '0;
-    end else if (!aborting || |in_use_q || read_pending || wr_pending) begin
+    end else if (!aborting || |in_use_q || read_pending || wr_pending || fft_owed) begin
       settle_q <= '0;
     end else if (!settle_ready) begin
       settle_q <= settle_q + 1'b1;
@@ -409,7 +410,8 @@ module ykp_cell_ctrl
   end
 
   assign settle_ready = &settle_q;
-  assign drained = aborting && settle_ready && !(|in_use_q) && !read_pending && !wr_pending;
+  assign drained = aborting && settle_ready && !(|in_use_q) && !read_pending && !wr_pending
+      && !fft_owed;
 
   // outputs
   assign dring_cons = cons_q;

@@ -538,14 +538,14 @@ module ykp_fe_cell
   assign job_valid = !job_empty;
 
   // capture events, held as pending flags and sent in a fixed priority
-  logic  done_evt_q;
-  logic  incomplete_evt_q;
-  logic  skip_evt;
-  logic  skip_pop;
+  logic done_evt_q;
+  logic incomplete_evt_q;
+  logic skip_evt;
+  logic skip_pop;
   slot_t skip_slot;
-  logic  overrun_evt_q;
-  logic  abort_cap_evt_q;
-  logic  abort_arm_evt_q;
+  logic overrun_evt_q;
+  logic abort_cap_evt_q;
+  logic abort_arm_evt_q;
   half_t reclaim_half_q;
   slot_t reclaim_slot_q;
   slot_t done_slot_q;
@@ -553,7 +553,10 @@ module ykp_fe_cell
   slot_t overrun_slot_q;
   slot_t abort_cap_slot_q;
   slot_t abort_arm_slot_q;
-  logic  take_reclaims;
+  logic [1:0] done_handed_q;
+  logic [1:0] incomplete_handed_q;
+  logic [1:0] abort_cap_handed_q;
+  logic take_reclaims;
 
   assign take_reclaims = take_grant && (half_state[take_half] == HalfCorrelate);
 
@@ -585,11 +588,13 @@ module ykp_fe_cell
       evt.slot = reclaim_slot_q;
       evt.half = reclaim_half_q;
     end else if (done_evt_q) begin
-      evt.kind = CapDone;
-      evt.slot = done_slot_q;
+      evt.kind   = CapDone;
+      evt.slot   = done_slot_q;
+      evt.handed = done_handed_q;
     end else if (incomplete_evt_q) begin
-      evt.kind = CapIncomplete;
-      evt.slot = incomplete_slot_q;
+      evt.kind   = CapIncomplete;
+      evt.slot   = incomplete_slot_q;
+      evt.handed = incomplete_handed_q;
     end else if (skip_evt) begin
       evt.kind = CapIncomplete;
       evt.slot = skip_slot;
@@ -597,8 +602,9 @@ module ykp_fe_cell
       evt.kind = CapOverrun;
       evt.slot = overrun_slot_q;
     end else if (abort_cap_evt_q) begin
-      evt.kind = CapAborted;
-      evt.slot = abort_cap_slot_q;
+      evt.kind   = CapAborted;
+      evt.slot   = abort_cap_slot_q;
+      evt.handed = abort_cap_handed_q;
     end else if (abort_arm_evt_q) begin
       evt.kind = CapAborted;
       evt.slot = abort_arm_slot_q;
@@ -660,16 +666,19 @@ module ykp_fe_cell
       reclaim_slot_q <= cap_slot_q;
     end
     if (capture_complete) begin
-      done_slot_q <= cap_slot_q;
+      done_slot_q   <= cap_slot_q;
+      done_handed_q <= {cap_two_q, 1'b1};
     end
     if (close_late) begin
-      incomplete_slot_q <= cap_slot_q;
+      incomplete_slot_q   <= cap_slot_q;
+      incomplete_handed_q <= rep_done_q;
     end
     if (start_overrun) begin
       overrun_slot_q <= armed_slot_q;
     end
     if (close_abort) begin
-      abort_cap_slot_q <= cap_slot_q;
+      abort_cap_slot_q   <= cap_slot_q;
+      abort_cap_handed_q <= rep_done_q;
     end
     if (cell_abort && armed_q) begin
       abort_arm_slot_q <= armed_slot_q;

@@ -227,6 +227,7 @@ module ykp_host
         .beat_last      (beat_last),
         .read_pending   (read_pending[c]),
         .wr_pending     (rpt.wr_pending[c]),
+        .fft_owed       (sched.owed[c]),
         .arm_valid      (arm_valid[c]),
         .arm_slot       (arm_slot[c]),
         .arm_cfg        (arm_cfg[c]),

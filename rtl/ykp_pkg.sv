@@ -119,12 +119,13 @@ package ykp_pkg;
     CapAborted    = 3'd4
   } cap_evt_e;
 
+  // handed: repetitions whose transform job was queued before the capture ended
   typedef struct packed {
     cell_t cell_id;
     slot_t slot;
     cap_evt_e kind;
     half_t half;
-    logic rep;
+    logic [1:0] handed;
   } cap_evt_t;
 
   // one forward transform job

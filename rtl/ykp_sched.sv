@@ -80,7 +80,8 @@ module ykp_sched
       .sched_free     (half.sched_free),
       .sched_free_cell(half.sched_free_cell),
       .sched_free_half(half.sched_free_half),
-      .corr_busy      (fft_done.corr_busy)
+      .corr_busy      (fft_done.corr_busy),
+      .owed           (ctl.owed)
   );
 
   // item generators

@@ -7,6 +7,9 @@ interface ykp_sched_ctl_if;
   // occasions expired by budget, reclaim or the two-in-processing rule
   logic [NumCells-1:0] expired;
 
-  modport host(output weight, output cell_abort, input expired);
-  modport sched(input weight, input cell_abort, output expired);
+  // transforms still owed to occasions that have ended
+  logic [NumCells-1:0] owed;
+
+  modport host(output weight, output cell_abort, input expired, input owed);
+  modport sched(input weight, input cell_abort, output expired, output owed);
 endinterface

@@ -48,7 +48,8 @@ module ykp_sched_occ
     output cell_t sched_free_cell,
     output half_t sched_free_half,
 
-    output logic [NumCells-1:0] corr_busy
+    output logic [NumCells-1:0] corr_busy,
+    output logic [NumCells-1:0] owed
 );
 
   typedef enum logic [2:0] {
@@ -90,10 +91,6 @@ module ykp_sched_occ
     ev_fft_done_q <= fft_done;
   end
 
-  // the repetition of a capture event is not needed here
-  logic unused_rep;
-  assign unused_rep = ev_cap_evt_q.rep;
-
   // records
   occ_state_e [NumOcc-1:0] st_q;
   occ_status_e [NumOcc-1:0] status_q;
@@ -103,7 +100,7 @@ module ykp_sched_occ
   logic [NumOcc-1:0][1:0][NumAntennas-1:0][ExpW-1:0] exponent_q;
   exp_t [NumOcc-1:0] emax_q;
   logic [NumOcc-1:0] doom_q;
-  logic [NumOcc-1:0][1:0] stale_q;
+  logic [NumOcc-1:0][1:0] owed_q;
   logic [NumOcc-1:0][BudgetW-1:0] budget_q;
 
   // queue of ready occasions per cell
@@ -250,30 +247,28 @@ module ykp_sched_occ
     end
   end
 
-  // owed transforms are forgotten 2 to 3 age periods after the occasion ended, well before a new
-  // occasion in the same slot can have finished a capture
-  localparam int unsigned AgeW = 14;
-  localparam logic [1:0] AgeLimit = 2'd3;
-  logic [AgeW-1:0] age_timer_q;
-  logic age_tick;
-  logic [NumOcc-1:0][1:0] stale_age_q;
-  logic [NumOcc-1:0] stale_expire;
+  // transforms still owed by ended occasions, taken from the end cause without the queue logic
+  logic [NumOcc-1:0][1:0] owed_set;
+  logic [NumOcc-1:0][1:0] owed_clear;
+  for (genvar i = 0; i < NumOcc; i++) begin : g_owed
+    logic cap_end;
+    logic wait_end;
+    logic [1:0] arriving;
 
-  assign age_tick = age_timer_q == '1;
-  for (genvar i = 0; i < NumOcc; i++) begin : g_age
-    assign stale_expire[i] = age_tick && stale_age_q[i] == AgeLimit - 2'd1;
-  end
+    assign cap_end = ev_cap_q && ev_cap_index == OccW'(i)
+        && (st_q[i] == OccIdle || st_q[i] == OccOpen) && (ev_cap_evt_q.kind == CapIncomplete
+        || ev_cap_evt_q.kind == CapAborted || (ev_cap_evt_q.kind == CapDone && doom_q[i]));
+    assign wait_end = st_q[i] == OccWait
+        && (abort[i/NumSlots] || budget_q[i] == '0 || reclaim_hit[i] != '0);
+    assign arriving = (ev_fft_q && ev_fft_index == OccW'(i)) ? (ev_fft_done_q.rep ? 2'b10 : 2'b01)
+        : 2'b00;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      age_timer_q <= '0;
-      stale_age_q <= '0;
-    end else begin
-      age_timer_q <= age_timer_q + AgeW'(1);
-      for (int i = 0; i < NumOcc; i++) begin
-        if (end_now[i]) stale_age_q[i] <= '0;
-        else if (age_tick && stale_q[i] != '0) stale_age_q[i] <= stale_age_q[i] + 2'd1;
-      end
+    assign owed_clear[i] = owed_q[i] & arriving;
+
+    always_comb begin
+      owed_set[i] = '0;
+      if (cap_end) owed_set[i] = ev_cap_evt_q.handed & need[i] & ~got_q[i];
+      else if (wait_end) owed_set[i] = need[i] & ~got_q[i] & ~arriving;
     end
   end
 
@@ -285,7 +280,7 @@ module ykp_sched_occ
       got_q <= '0;
       own_q <= '0;
       doom_q <= '0;
-      stale_q <= '0;
+      owed_q <= '0;
       budget_q <= '0;
       q_valid_q <= '0;
       q_slot_q <= '0;
@@ -304,13 +299,10 @@ module ykp_sched_occ
         end
         if (reclaim_hit[i] != '0 && st_q[i] == OccOpen) doom_q[i] <= 1'b1;
 
-        if (stale_expire[i]) stale_q[i] <= '0;
-
         // transform finished
         if (ev_fft_q && ev_fft_index == OccW'(i)) begin
-          if (stale_q[i][ev_fft_done_q.rep]) begin
-            stale_q[i][ev_fft_done_q.rep] <= 1'b0;
-          end else if (st_q[i] == OccIdle || st_q[i] == OccOpen || st_q[i] == OccWait) begin
+          if (!owed_q[i][ev_fft_done_q.rep]
+              && (st_q[i] == OccIdle || st_q[i] == OccOpen || st_q[i] == OccWait)) begin
             got_q[i][ev_fft_done_q.rep] <= 1'b1;
             own_q[i][ev_fft_done_q.rep] <= 1'b1;
             half_q[i][ev_fft_done_q.rep] <= ev_fft_done_q.half;
@@ -332,33 +324,15 @@ module ykp_sched_occ
             && (st_q[i] == OccIdle || st_q[i] == OccOpen)) begin
           st_q[i] <= OccWait;
           budget_q[i] <= cfg_budget[i];
-          if (st_q[i] == OccIdle) begin
-            got_q[i]  <= '0;
-            own_q[i]  <= '0;
-            doom_q[i] <= 1'b0;
-          end
         end
 
         if (push_now[i]) st_q[i] <= OccQueued;
 
+        owed_q[i] <= (owed_q[i] & ~owed_clear[i]) | owed_set[i];
+
         if (end_now[i]) begin
           st_q[i] <= OccEnding;
           status_q[i] <= end_now_status[i];
-          if (st_q[i] == OccWait) begin
-            stale_q[i] <= stale_q[i] | (need[i] & ~got_q[i]);
-          end else if (st_q[i] == OccOpen || st_q[i] == OccIdle) begin
-            // the front end does not say whether the first of two repetitions reached the FFT,
-            // so its transform is taken as owed until the owed flags age out
-            if (ev_cap_evt_q.kind == CapDone) begin
-              stale_q[i] <= stale_q[i] | (need[i] & ~got_q[i]);
-            end else if (ev_cap_evt_q.kind != CapOverrun && cfg_two_reps[i] && !got_q[i][0]) begin
-              stale_q[i][0] <= 1'b1;
-            end
-            if (st_q[i] == OccIdle) begin
-              got_q[i] <= '0;
-              own_q[i] <= '0;
-            end
-          end
         end
 
         // an abort also reaches an ok end whose token is still waiting
@@ -394,7 +368,7 @@ module ykp_sched_occ
       end
     end
     if (ev_fft_q) begin
-      if (stale_q[ev_fft_index][ev_fft_done_q.rep] || !(st_q[ev_fft_index] == OccIdle
+      if (owed_q[ev_fft_index][ev_fft_done_q.rep] || !(st_q[ev_fft_index] == OccIdle
           || st_q[ev_fft_index] == OccOpen || st_q[ev_fft_index] == OccWait)) begin
         free_set[ev_fft_done_q.cell_id][ev_fft_done_q.half] = 1'b1;
       end
@@ -445,6 +419,10 @@ module ykp_sched_occ
   always_ff @(posedge clk) begin
     if (!rst_n) corr_busy <= '0;
     else for (int c = 0; c < NumCells; c++) corr_busy[c] <= |q_valid_d[c];
+  end
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_owed_cell
+    assign owed[c] = owed_q[c*NumSlots+:NumSlots] != '0;
   end
 
 endmodule

@@ -51,12 +51,20 @@ module ykp_sched_chk
     input slot_t [NumCells-1:0][1:0] queue_slot,
     input logic ev_fft,
     input logic [NumOcc-1:0][2:0] occ_state,
-    input logic [NumOcc-1:0][1:0] occ_stale,
+    input logic [NumOcc-1:0][1:0] occ_owed,
+    input logic [NumOcc-1:0][1:0] occ_owed_set,
+    input logic [NumOcc-1:0][1:0] occ_got,
+    input logic [NumOcc-1:0][1:0] occ_own,
+    input half_t [NumOcc-1:0][1:0] occ_half,
+    input logic [NumCells-1:0][NumHalves-1:0] free_pend,
     input logic [CellW+SlotW-1:0] ev_fft_index,
-    input logic ev_fft_rep
+    input logic ev_fft_rep,
+    input half_t ev_fft_half
 );
 
-  localparam logic [2:0] StateQueued = 3'd3;
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateOpen = 3'd1;
+  localparam logic [2:0] StateWait = 3'd2;
   localparam int unsigned CreditMax = 15 * CostLong + CostLong - 1;
 
   logic item_accept;
@@ -195,9 +203,38 @@ module ykp_sched_chk
         || (buf_free && buf_cell == slot_cell && buf_index == b[0]));
   end
 
-  ap_fft_not_queued :
+  // a transform belongs to a live capture or is owed by an ended one
+  ap_fft_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_fft |-> occ_state[ev_fft_index] != StateQueued || occ_stale[ev_fft_index][ev_fft_rep]);
+      ev_fft |-> occ_owed[ev_fft_index][ev_fft_rep] || occ_state[ev_fft_index] == StateIdle
+      || occ_state[ev_fft_index] == StateOpen || occ_state[ev_fft_index] == StateWait);
+
+  ap_fft_half_transformed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_fft |-> half_state[ev_fft_index[CellW+SlotW-1-:CellW]][ev_fft_half] != HalfFree
+      && half_state[ev_fft_index[CellW+SlotW-1-:CellW]][ev_fft_half] != HalfTransform);
+
+  // halves of the occasion records
+  for (genvar i = 0; i < NumOcc; i++) begin : g_occ
+    ap_owed_once :
+    assert property (@(posedge clk) disable iff (!rst_n) (occ_owed_set[i] & occ_owed[i]) == '0);
+
+    ap_idle_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        occ_state[i] == StateIdle |-> occ_got[i] == '0 && occ_own[i] == '0);
+
+    for (genvar p = 0; p < 2; p++) begin : g_rep
+      // a reclaimed half is in capture until its event removes it from the record
+      ap_owned_half :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          occ_own[i][p] |-> half_state[i/NumSlots][occ_half[i][p]] == HalfCorrelate
+          || half_state[i/NumSlots][occ_half[i][p]] == HalfCapture);
+
+      ap_pending_not_owned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          occ_own[i][p] |-> !free_pend[i/NumSlots][occ_half[i][p]]);
+    end
+  end
 
 endmodule
 
@@ -243,7 +280,13 @@ bind ykp_sched ykp_sched_chk u_chk (
     .queue_slot     (u_occ.q_slot_q),
     .ev_fft         (u_occ.ev_fft_q),
     .occ_state      (u_occ.st_q),
-    .occ_stale      (u_occ.stale_q),
+    .occ_owed       (u_occ.owed_q),
+    .occ_owed_set   (u_occ.owed_set),
+    .occ_got        (u_occ.got_q),
+    .occ_own        (u_occ.own_q),
+    .occ_half       (u_occ.half_q),
+    .free_pend      (u_occ.free_pend_q),
     .ev_fft_index   (u_occ.ev_fft_index),
-    .ev_fft_rep     (u_occ.ev_fft_done_q.rep)
+    .ev_fft_rep     (u_occ.ev_fft_done_q.rep),
+    .ev_fft_half    (u_occ.ev_fft_done_q.half)
 );
