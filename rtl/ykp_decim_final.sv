@@ -83,6 +83,20 @@ module ykp_decim_final
     logic [Slots-1:0][TapW-1:0] mirror_tap;
   } iter_t;
 
+  // the same once its taps are checked against the run's fill
+  typedef struct packed {
+    logic valid;
+    logic first_iter;
+    logic last_iter;
+    logic lane;
+    logic ctx;
+    logic run_first;
+    logic short_seq;
+    logic [Slots-1:0] use_forward;
+    logic [Slots-1:0] use_mirror;
+    logic [Slots-1:0][TapW-1:0] tap;
+  } read_t;
+
   // what the multiply and accumulate stages need of it
   typedef struct packed {
     logic valid;
@@ -302,9 +316,19 @@ module ykp_decim_final
     );
   end
 
-  // read pipeline
+  // read pipeline; the run's fill masks taps before its first sample
   iter_t read1_q;
-  iter_t read2_q;
+  logic [Slots-1:0] fill_ok;
+  logic [Slots-1:0] mirror_fill_ok;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      fill_ok[s] = (read1_q.tap[s] < read1_q.fill);
+      mirror_fill_ok[s] = (read1_q.mirror_tap[s] < read1_q.fill);
+    end
+  end
+
+  read_t read2_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -314,12 +338,18 @@ module ykp_decim_final
       read1_q <= make_iter(
           advance, lane_q, job_q.ctx, job_q.first, job_q.short_seq, job_q.fill, iter_q
       );
-      read2_q <= read1_q;
-      // the run's fill masks taps before the first sample, ahead of the operand stage
-      for (int s = 0; s < Slots; s++) begin
-        read2_q.use_forward[s] <= read1_q.use_forward[s] && (read1_q.tap[s] < read1_q.fill);
-        read2_q.use_mirror[s]  <= read1_q.use_mirror[s] && (read1_q.mirror_tap[s] < read1_q.fill);
-      end
+      read2_q <= '{
+          valid: read1_q.valid,
+          first_iter: read1_q.first_iter,
+          last_iter: read1_q.last_iter,
+          lane: read1_q.lane,
+          ctx: read1_q.ctx,
+          run_first: read1_q.run_first,
+          short_seq: read1_q.short_seq,
+          use_forward: read1_q.use_forward & fill_ok,
+          use_mirror: read1_q.use_mirror & mirror_fill_ok,
+          tap: read1_q.tap
+      };
     end
   end
 

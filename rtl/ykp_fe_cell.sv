@@ -142,6 +142,11 @@ module ykp_fe_cell
   assign arm_first_wide = {1'b0, armed_sum_q} - {1'b0, (armed_short_q ? LeadShort : LeadLong)};
   assign armed_first = arm_first_wide[SampleCountW] ? '0 : arm_first_wide[SampleCountW-1:0];
 
+  // the clamp to the marker sample, compared on the sum to keep the subtractor off the stream
+  // start path
+  logic armed_first_zero;
+  assign armed_first_zero = armed_short_q ? (armed_sum_q <= LeadShort) : (armed_sum_q <= LeadLong);
+
   logic  armed_next;
   logic  armed_next_q;
   logic  start_now;
@@ -278,6 +283,7 @@ module ykp_fe_cell
       .cell_abort        (cell_abort),
       .armed_next        (armed_next),
       .armed_first       (armed_first),
+      .armed_first_zero  (armed_first_zero),
       .armed_freq        (armed_freq_q),
       .armed_short       (armed_short_q),
       .armed_two         (armed_two_q),

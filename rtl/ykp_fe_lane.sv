@@ -189,25 +189,27 @@ module ykp_fe_lane
   end
 
   // block energy
-  // One multiplier squares I in the cycle of a kept sample and Q in the next. Kept samples
-  // come at least two cycles apart, because the final stage needs more than that per output.
+  // One multiplier squares I in the cycle of a kept sample and Q in the next, and each square
+  // is added in its own cycle. Kept samples come at least two cycles apart, because the final
+  // stage needs more than that per output.
   typedef struct packed {
     logic valid;
+    logic start;
     logic ctx;
     logic [KeptW-1:0] index;
     cplx_t data;
   } kept_t;
 
   kept_t delay_q[EnergyDelay];
+  logic kept_start;
   logic signed [SampleW-1:0] square_q_q;
   logic signed [SampleW-1:0] square_operand;
   logic signed [SquareW-1:0] square;
-  logic [SquareW-2:0] square_i_q;
   logic [EnergyW-1:0] energy_q[Contexts];
   logic [EnergyW-1:0] energy_base;
-  logic [PointW-1:0] delay_position;
   logic unused_square_sign;
 
+  assign kept_start = cap_short ? (kept_index_q[7:0] == '0) : (kept_index_q[PointW-1:0] == '0);
   assign square_operand = delay_q[0].valid ? square_q_q : kept_data_q.i;
 
   always_ff @(posedge clk) begin
@@ -224,10 +226,12 @@ module ykp_fe_lane
   end
 
   always_ff @(posedge clk) begin
+    delay_q[0].start <= kept_start;
     delay_q[0].ctx   <= kept_ctx_q;
     delay_q[0].index <= kept_index_q;
     delay_q[0].data  <= kept_data_q;
     for (int d = 1; d < EnergyDelay; d++) begin
+      delay_q[d].start <= delay_q[d-1].start;
       delay_q[d].ctx   <= delay_q[d-1].ctx;
       delay_q[d].index <= delay_q[d-1].index;
       delay_q[d].data  <= delay_q[d-1].data;
@@ -245,15 +249,15 @@ module ykp_fe_lane
       .product(square)
   );
 
-  // squares are never negative
+  // squares are never negative; I squared arrives with delay stage 1, Q squared with stage 2
   assign unused_square_sign = square[SquareW-1];
-  assign delay_position = cap_short ? {2'b00, delay_q[2].index[7:0]} : delay_q[2].index[PointW-1:0];
-  assign energy_base = (delay_position == '0) ? '0 : energy_q[delay_q[2].ctx];
+  assign energy_base = delay_q[1].start ? '0 : energy_q[delay_q[1].ctx];
 
   always_ff @(posedge clk) begin
-    square_i_q <= square[SquareW-2:0];
-    if (delay_q[2].valid) begin
-      energy_q[delay_q[2].ctx] <= energy_base + EnergyW'(square_i_q) + EnergyW'(square[SquareW-2:0]);
+    if (delay_q[1].valid) begin
+      energy_q[delay_q[1].ctx] <= energy_base + EnergyW'(square[SquareW-2:0]);
+    end else if (delay_q[2].valid) begin
+      energy_q[delay_q[2].ctx] <= energy_q[delay_q[2].ctx] + EnergyW'(square[SquareW-2:0]);
     end
   end
 
@@ -293,8 +297,7 @@ module ykp_fe_lane
   assign late_valid = late.valid && !flush;
   assign position = cap_short ? {2'b00, late.index[7:0]} : late.index[PointW-1:0];
   assign sample_mag = magnitude(late.data);
-  assign peak_next = (position == '0) || (sample_mag > peak_q[late.ctx]) ?
-      sample_mag : peak_q[late.ctx];
+  assign peak_next = late.start || (sample_mag > peak_q[late.ctx]) ? sample_mag : peak_q[late.ctx];
   assign push = late_valid && position[0];
   assign wr_rep_in = !cap_short && late.index[KeptW-1];
   assign wr_addr_in = {LaneAntHigh, position[PointW-1:1]};

@@ -12,6 +12,7 @@ module ykp_fe_streams
     // armed occasion
     input  logic                               armed_next,
     input  logic [           20:0]             armed_first,
+    input  logic                               armed_first_zero,
     input  logic [     PhaseW-1:0]             armed_freq,
     input  logic                               armed_short,
     input  logic                               armed_two,
@@ -180,11 +181,9 @@ module ykp_fe_streams
   end
 
   // first filtered sample: a starting stream is at position 0, the others compare their count
-  logic armed_first_zero;
   logic cap_first_zero;
 
-  assign armed_first_zero = (armed_first == '0);
-  assign cap_first_zero   = (cap_first == '0);
+  assign cap_first_zero = (cap_first == '0);
 
   always_comb begin
     for (int a = 0; a < Streams; a++) begin
