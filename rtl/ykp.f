@@ -27,7 +27,6 @@ ykp_corr_queue.sv
 ykp_decim.sv
 ykp_decim_final.sv
 ykp_decim_hb.sv
-ykp_decim_mid.sv
 ykp_decim_taps.sv
 ykp_desc_fetch.sv
 ykp_det.sv

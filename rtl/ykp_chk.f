@@ -1,7 +1,6 @@
 chk/ykp_cell_ctrl_chk.sv
 chk/ykp_corr_chk.sv
 chk/ykp_decim_final_chk.sv
-chk/ykp_decim_mid_chk.sv
 chk/ykp_det_chk.sv
 chk/ykp_fe_cell_chk.sv
 chk/ykp_fe_chk.sv

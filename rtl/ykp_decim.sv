@@ -57,11 +57,21 @@ module ykp_decim
         .out_q    (one_q)
     );
 
-    // 15.36 to 3.84 Msps, stages 2 and 3 on one multiplier per component
-    ykp_decim_mid #(
-        .W    (MidW),
-        .Shift(CoefFrac)
-    ) u_mid (
+    logic two_valid;
+    logic two_ctx;
+    logic two_first;
+    logic two_short;
+    logic signed [MidW-1:0] two_i;
+    logic signed [MidW-1:0] two_q;
+
+    // 15.36 to 7.68 Msps
+    ykp_decim_hb #(
+        .Pairs(2),
+        .InW  (MidW),
+        .OutW (MidW),
+        .Shift(CoefFrac),
+        .Coef (HalfbandCoef2)
+    ) u_stage2 (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (one_valid),
@@ -70,6 +80,30 @@ module ykp_decim
         .in_short (one_short),
         .in_i     (one_i),
         .in_q     (one_q),
+        .out_valid(two_valid),
+        .out_ctx  (two_ctx),
+        .out_first(two_first),
+        .out_short(two_short),
+        .out_i    (two_i),
+        .out_q    (two_q)
+    );
+
+    // 7.68 to 3.84 Msps
+    ykp_decim_hb #(
+        .Pairs(3),
+        .InW  (MidW),
+        .OutW (MidW),
+        .Shift(CoefFrac),
+        .Coef (HalfbandCoef3)
+    ) u_stage3 (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (two_valid),
+        .in_ctx   (two_ctx),
+        .in_first (two_first),
+        .in_short (two_short),
+        .in_i     (two_i),
+        .in_q     (two_q),
         .out_valid(three_valid[l]),
         .out_ctx  (three_ctx[l]),
         .out_first(three_first[l]),

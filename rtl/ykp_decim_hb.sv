@@ -71,8 +71,9 @@ module ykp_decim_hb
 
   for (genvar k = 0; k < Pairs; k++) begin : g_pair
     ykp_fe_mult #(
-        .AW(PairW),
-        .BW(CoefW)
+        .AW    (PairW),
+        .BW    (CoefW),
+        .SplitB(1'b0)
     ) u_mult_i (
         .clk    (clk),
         .a      (pair_i[k]),
@@ -81,8 +82,9 @@ module ykp_decim_hb
     );
 
     ykp_fe_mult #(
-        .AW(PairW),
-        .BW(CoefW)
+        .AW    (PairW),
+        .BW    (CoefW),
+        .SplitB(1'b0)
     ) u_mult_q (
         .clk    (clk),
         .a      (pair_q[k]),

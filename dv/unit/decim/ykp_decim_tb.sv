@@ -4,11 +4,11 @@ module ykp_decim_tb;
 
   localparam int unsigned MaxLines = 400000;
   localparam int unsigned MaxOutputs = 40000;
-  localparam int unsigned BaseLong = 43;
-  localparam int unsigned BaseShort = 38;
+  localparam int unsigned BaseLong = 34;
+  localparam int unsigned BaseShort = 29;
   localparam int unsigned StepLong = 12;
   localparam int unsigned StepShort = 7;
-  localparam int unsigned Spread = 24;
+  localparam int unsigned Spread = 2;
   localparam int unsigned Lanes = 2;
   // lane 1 repeats lane 0 this many cycles later, with the contexts swapped
   localparam int unsigned Lag = 3;
