@@ -47,7 +47,10 @@ module ykp_fe_lane
   localparam int unsigned WrQueueDepth = 4;
   localparam int unsigned SquareW = 2 * SampleW;
   localparam int unsigned EnergyW = 42;
-  localparam int unsigned EnergyDelay = 4;
+  localparam int unsigned EnergyDelay = 5;
+  localparam int unsigned EnergyLowW = 21;
+  localparam int unsigned EnergyHighW = EnergyW - EnergyLowW;
+  localparam int unsigned SquareHighW = SquareW - 1 - EnergyLowW;
   localparam logic [IndexW-1:0] SkipLong = 12'd22;
   localparam logic [IndexW-1:0] SkipShort = 12'd13;
   localparam logic [CellW-1:0] LaneCell = CellW'(Lane / 2);
@@ -205,8 +208,6 @@ module ykp_fe_lane
   logic signed [SampleW-1:0] square_q_q;
   logic signed [SampleW-1:0] square_operand;
   logic signed [SquareW-1:0] square;
-  logic [EnergyW-1:0] energy_q[Contexts];
-  logic [EnergyW-1:0] energy_base;
   logic unused_square_sign;
 
   assign kept_start = cap_short ? (kept_index_q[7:0] == '0) : (kept_index_q[PointW-1:0] == '0);
@@ -250,15 +251,45 @@ module ykp_fe_lane
   );
 
   // squares are never negative; I squared arrives with delay stage 1, Q squared with stage 2
+  // The accumulator is split in two halves to keep the adders short. The low half takes each
+  // square in its own stage and the high half takes the upper bits and the carry one stage
+  // later, so the total of a sample is formed in stage 3.
+  logic [EnergyLowW-1:0] energy_low_q[Contexts];
+  logic [EnergyHighW-1:0] energy_high_q[Contexts];
+  logic [SquareHighW-1:0] square_high_i_q;
+  logic [SquareHighW-1:0] square_high_q_q;
+  logic carry_i_q;
+  logic carry_q_q;
+  logic [EnergyW-1:0] energy_total_q;
+  logic [EnergyLowW-1:0] low_base;
+  logic [EnergyHighW-1:0] high_base;
+  logic [EnergyHighW-1:0] high_final;
+  logic [SquareW-2:0] square_value;
+
   assign unused_square_sign = square[SquareW-1];
-  assign energy_base = delay_q[1].start ? '0 : energy_q[delay_q[1].ctx];
+  assign square_value = square[SquareW-2:0];
+  assign low_base = delay_q[1].start ? '0 : energy_low_q[delay_q[1].ctx];
+  assign high_base = delay_q[2].start ? '0 : energy_high_q[delay_q[2].ctx];
+  assign high_final = energy_high_q[delay_q[3].ctx] + EnergyHighW'(square_high_q_q) +
+      EnergyHighW'(carry_q_q);
 
   always_ff @(posedge clk) begin
     if (delay_q[1].valid) begin
-      energy_q[delay_q[1].ctx] <= energy_base + EnergyW'(square[SquareW-2:0]);
+      {carry_i_q, energy_low_q[delay_q[1].ctx]} <= {1'b0, low_base} +
+          {1'b0, square_value[EnergyLowW-1:0]};
     end else if (delay_q[2].valid) begin
-      energy_q[delay_q[2].ctx] <= energy_q[delay_q[2].ctx] + EnergyW'(square[SquareW-2:0]);
+      {carry_q_q, energy_low_q[delay_q[2].ctx]} <= {1'b0, energy_low_q[delay_q[2].ctx]} +
+          {1'b0, square_value[EnergyLowW-1:0]};
     end
+    if (delay_q[2].valid) begin
+      energy_high_q[delay_q[2].ctx] <= high_base + EnergyHighW'(square_high_i_q) +
+          EnergyHighW'(carry_i_q);
+    end else if (delay_q[3].valid) begin
+      energy_high_q[delay_q[3].ctx] <= high_final;
+    end
+    square_high_i_q <= square_value[SquareW-2:EnergyLowW];
+    square_high_q_q <= square_value[SquareW-2:EnergyLowW];
+    energy_total_q  <= {high_final, energy_low_q[delay_q[3].ctx]};
   end
 
   function automatic logic [EnergyLenW-1:0] bit_length(input logic [EnergyW-1:0] value);
@@ -336,7 +367,7 @@ module ykp_fe_lane
           data: {late.data, even_q[late.ctx]},
           last: wr_last_in,
           peak: peak_next,
-          energy_len: bit_length(energy_q[late.ctx])
+          energy_len: bit_length(energy_total_q)
       };
 
   ykp_fe_fifo #(
