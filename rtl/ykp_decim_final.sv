@@ -393,14 +393,15 @@ module ykp_decim_final
     end
   end
 
-  // products, two register stages
+  // products, three register stages
   logic signed [ProductW-1:0] prod_i[Slots];
   logic signed [ProductW-1:0] prod_q[Slots];
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     ykp_fe_mult #(
-        .AW(PairW),
-        .BW(CoefW)
+        .AW    (PairW),
+        .BW    (CoefW),
+        .Stages(3)
     ) u_mult_i (
         .clk    (clk),
         .a      (op_i_q[s]),
@@ -409,8 +410,9 @@ module ykp_decim_final
     );
 
     ykp_fe_mult #(
-        .AW(PairW),
-        .BW(CoefW)
+        .AW    (PairW),
+        .BW    (CoefW),
+        .Stages(3)
     ) u_mult_q (
         .clk    (clk),
         .a      (op_q_q[s]),
@@ -420,15 +422,18 @@ module ykp_decim_final
   end
 
   tail_t partial_side_q;
+  tail_t half_side_q;
   tail_t prod_side_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       partial_side_q <= '0;
+      half_side_q <= '0;
       prod_side_q <= '0;
     end else begin
       partial_side_q <= op_side_q;
-      prod_side_q <= partial_side_q;
+      half_side_q <= partial_side_q;
+      prod_side_q <= half_side_q;
     end
   end
 

@@ -1,7 +1,8 @@
 module ykp_fe_mult #(
     parameter int unsigned AW = 18,
     parameter int unsigned BW = 18,
-    parameter bit SplitB = 1'b1
+    parameter bit SplitB = 1'b1,
+    parameter int unsigned Stages = 2
 ) (
     input  logic                    clk,
     input  logic signed [   AW-1:0] a,
@@ -40,11 +41,26 @@ module ykp_fe_mult #(
       high_high_q <= a_high * b_high;
     end
 
-    // stage 2: sum
-    always_ff @(posedge clk) begin
-      product <= (ProductW'(high_high_q) <<< (ALowW + BLowW)) +
-          (ProductW'(high_low_q) <<< ALowW) + (ProductW'(low_high_q) <<< BLowW) +
-          ProductW'(low_low_q);
+    if (Stages == 3) begin : g_three_stages
+      // a product wider than 16x16 adds its partial products in two stages
+      logic signed [ProductW-1:0] high_sum_q;
+      logic signed [ProductW-1:0] low_sum_q;
+
+      always_ff @(posedge clk) begin
+        high_sum_q <= (ProductW'(high_high_q) <<< BLowW) + ProductW'(high_low_q);
+        low_sum_q  <= (ProductW'(low_high_q) <<< BLowW) + ProductW'(low_low_q);
+      end
+
+      always_ff @(posedge clk) begin
+        product <= (high_sum_q <<< ALowW) + low_sum_q;
+      end
+    end else begin : g_two_stages
+      // stage 2: sum
+      always_ff @(posedge clk) begin
+        product <= (ProductW'(high_high_q) <<< (ALowW + BLowW)) +
+            (ProductW'(high_low_q) <<< ALowW) + (ProductW'(low_high_q) <<< BLowW) +
+            ProductW'(low_low_q);
+      end
     end
   end else begin : g_two
     // b is a constant here, so two partial products are enough for the period
