@@ -24,8 +24,7 @@ module ykp_decim_hb
 );
 
   localparam int unsigned PairW = InW + 1;
-  localparam int unsigned ProductW = PairW + CoefW;
-  localparam int unsigned AccW = ProductW + $clog2(Pairs + 1) + 1;
+  localparam int unsigned AccW = PairW + CoefW + $clog2(Pairs + 1) + 1;
   localparam int unsigned ShiftedW = AccW - Shift;
   localparam logic signed [AccW-1:0] Half = AccW'(1) <<< (Shift - 1);
 
@@ -65,44 +64,32 @@ module ykp_decim_hb
       .centre_q  (tap_side.centre_q)
   );
 
-  // products, two register stages
-  logic signed [ProductW-1:0] prod_i[Pairs];
-  logic signed [ProductW-1:0] prod_q[Pairs];
+  // products over two stages: the halves of each pair sum times its coefficient are
+  // registered, and the sum stage adds them with the centre tap
+  localparam int unsigned LowW = PairW / 2;
+  localparam int unsigned HighW = PairW - LowW;
 
-  for (genvar k = 0; k < Pairs; k++) begin : g_pair
-    ykp_fe_mult #(
-        .AW    (PairW),
-        .BW    (CoefW),
-        .SplitB(1'b0)
-    ) u_mult_i (
-        .clk    (clk),
-        .a      (pair_i[k]),
-        .b      (Coef[k]),
-        .product(prod_i[k])
-    );
+  logic signed [LowW+CoefW:0] low_i_q[Pairs];
+  logic signed [LowW+CoefW:0] low_q_q[Pairs];
+  logic signed [HighW+CoefW-1:0] high_i_q[Pairs];
+  logic signed [HighW+CoefW-1:0] high_q_q[Pairs];
 
-    ykp_fe_mult #(
-        .AW    (PairW),
-        .BW    (CoefW),
-        .SplitB(1'b0)
-    ) u_mult_q (
-        .clk    (clk),
-        .a      (pair_q[k]),
-        .b      (Coef[k]),
-        .product(prod_q[k])
-    );
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < Pairs; k++) begin
+      low_i_q[k]  <= $signed({1'b0, pair_i[k][LowW-1:0]}) * $signed(Coef[k]);
+      low_q_q[k]  <= $signed({1'b0, pair_q[k][LowW-1:0]}) * $signed(Coef[k]);
+      high_i_q[k] <= $signed(pair_i[k][PairW-1:LowW]) * $signed(Coef[k]);
+      high_q_q[k] <= $signed(pair_q[k][PairW-1:LowW]) * $signed(Coef[k]);
+    end
   end
 
   side_t partial_side_q;
-  side_t prod_side_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       partial_side_q.valid <= 1'b0;
-      prod_side_q.valid <= 1'b0;
     end else begin
       partial_side_q.valid <= tap_side.valid;
-      prod_side_q.valid <= partial_side_q.valid;
     end
   end
 
@@ -112,11 +99,6 @@ module ykp_decim_hb
     partial_side_q.short_seq <= tap_side.short_seq;
     partial_side_q.centre_i <= tap_side.centre_i;
     partial_side_q.centre_q <= tap_side.centre_q;
-    prod_side_q.ctx <= partial_side_q.ctx;
-    prod_side_q.first <= partial_side_q.first;
-    prod_side_q.short_seq <= partial_side_q.short_seq;
-    prod_side_q.centre_i <= partial_side_q.centre_i;
-    prod_side_q.centre_q <= partial_side_q.centre_q;
   end
 
   // sum with the centre tap of one half
@@ -132,11 +114,11 @@ module ykp_decim_hb
   always_comb begin
     logic signed [AccW-1:0] sum_i;
     logic signed [AccW-1:0] sum_q;
-    sum_i = (AccW'(prod_side_q.centre_i) <<< (CoefFrac - 1)) + Half;
-    sum_q = (AccW'(prod_side_q.centre_q) <<< (CoefFrac - 1)) + Half;
+    sum_i = (AccW'(partial_side_q.centre_i) <<< (CoefFrac - 1)) + Half;
+    sum_q = (AccW'(partial_side_q.centre_q) <<< (CoefFrac - 1)) + Half;
     for (int k = 0; k < Pairs; k++) begin
-      sum_i = sum_i + AccW'(prod_i[k]);
-      sum_q = sum_q + AccW'(prod_q[k]);
+      sum_i = sum_i + (AccW'(high_i_q[k]) <<< LowW) + AccW'(low_i_q[k]);
+      sum_q = sum_q + (AccW'(high_q_q[k]) <<< LowW) + AccW'(low_q_q[k]);
     end
     acc_i_d = sum_i;
     acc_q_d = sum_q;
@@ -150,14 +132,14 @@ module ykp_decim_hb
     if (!rst_n) begin
       acc_valid_q <= 1'b0;
     end else begin
-      acc_valid_q <= prod_side_q.valid;
+      acc_valid_q <= partial_side_q.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    acc_ctx_q   <= prod_side_q.ctx;
-    acc_first_q <= prod_side_q.first;
-    acc_short_q <= prod_side_q.short_seq;
+    acc_ctx_q   <= partial_side_q.ctx;
+    acc_first_q <= partial_side_q.first;
+    acc_short_q <= partial_side_q.short_seq;
     acc_i_q     <= acc_i_d[AccW-1:Shift];
     acc_q_q     <= acc_q_d[AccW-1:Shift];
   end

@@ -1,7 +1,6 @@
 module ykp_fe_mult #(
     parameter int unsigned AW = 18,
     parameter int unsigned BW = 18,
-    parameter bit SplitB = 1'b1,
     parameter int unsigned Stages = 2
 ) (
     input  logic                    clk,
@@ -16,65 +15,48 @@ module ykp_fe_mult #(
   localparam int unsigned BHighW = BW - BLowW;
   localparam int unsigned ProductW = AW + BW;
 
-  // stage 1: partial products; the low parts are unsigned, the high parts signed
+  // stage 1: four partial products; the low parts are unsigned, the high parts signed
   logic signed [ALowW:0] a_low;
+  logic signed [BLowW:0] b_low;
   logic signed [AHighW-1:0] a_high;
+  logic signed [BHighW-1:0] b_high;
 
   assign a_low  = $signed({1'b0, a[ALowW-1:0]});
+  assign b_low  = $signed({1'b0, b[BLowW-1:0]});
   assign a_high = a[AW-1:ALowW];
+  assign b_high = b[BW-1:BLowW];
 
-  if (SplitB) begin : g_four
-    logic signed [BLowW:0] b_low;
-    logic signed [BHighW-1:0] b_high;
-    logic signed [ALowW+BLowW+1:0] low_low_q;
-    logic signed [ALowW+BHighW:0] low_high_q;
-    logic signed [AHighW+BLowW:0] high_low_q;
-    logic signed [AHighW+BHighW-1:0] high_high_q;
+  logic signed [ALowW+BLowW+1:0] low_low_q;
+  logic signed [ALowW+BHighW:0] low_high_q;
+  logic signed [AHighW+BLowW:0] high_low_q;
+  logic signed [AHighW+BHighW-1:0] high_high_q;
 
-    assign b_low  = $signed({1'b0, b[BLowW-1:0]});
-    assign b_high = b[BW-1:BLowW];
+  always_ff @(posedge clk) begin
+    low_low_q   <= a_low * b_low;
+    low_high_q  <= a_low * b_high;
+    high_low_q  <= a_high * b_low;
+    high_high_q <= a_high * b_high;
+  end
 
-    always_ff @(posedge clk) begin
-      low_low_q   <= a_low * b_low;
-      low_high_q  <= a_low * b_high;
-      high_low_q  <= a_high * b_low;
-      high_high_q <= a_high * b_high;
-    end
-
-    if (Stages == 3) begin : g_three_stages
-      // a product wider than 16x16 adds its partial products in two stages
-      logic signed [ProductW-1:0] high_sum_q;
-      logic signed [ProductW-1:0] low_sum_q;
-
-      always_ff @(posedge clk) begin
-        high_sum_q <= (ProductW'(high_high_q) <<< BLowW) + ProductW'(high_low_q);
-        low_sum_q  <= (ProductW'(low_high_q) <<< BLowW) + ProductW'(low_low_q);
-      end
-
-      always_ff @(posedge clk) begin
-        product <= (high_sum_q <<< ALowW) + low_sum_q;
-      end
-    end else begin : g_two_stages
-      // stage 2: sum
-      always_ff @(posedge clk) begin
-        product <= (ProductW'(high_high_q) <<< (ALowW + BLowW)) +
-            (ProductW'(high_low_q) <<< ALowW) + (ProductW'(low_high_q) <<< BLowW) +
-            ProductW'(low_low_q);
-      end
-    end
-  end else begin : g_two
-    // b is a constant here, so two partial products are enough for the period
-    logic signed [ALowW+BW:0] low_q;
-    logic signed [AHighW+BW-1:0] high_q;
+  if (Stages == 3) begin : g_three_stages
+    // a product wider than 16x16 adds its partial products in two stages
+    logic signed [ProductW-1:0] high_sum_q;
+    logic signed [ProductW-1:0] low_sum_q;
 
     always_ff @(posedge clk) begin
-      low_q  <= a_low * b;
-      high_q <= a_high * b;
+      high_sum_q <= (ProductW'(high_high_q) <<< BLowW) + ProductW'(high_low_q);
+      low_sum_q  <= (ProductW'(low_high_q) <<< BLowW) + ProductW'(low_low_q);
     end
 
+    always_ff @(posedge clk) begin
+      product <= (high_sum_q <<< ALowW) + low_sum_q;
+    end
+  end else begin : g_two_stages
     // stage 2: sum
     always_ff @(posedge clk) begin
-      product <= (ProductW'(high_q) <<< ALowW) + ProductW'(low_q);
+      product <= (ProductW'(high_high_q) <<< (ALowW + BLowW)) +
+          (ProductW'(high_low_q) <<< ALowW) + (ProductW'(low_high_q) <<< BLowW) +
+          ProductW'(low_low_q);
     end
   end
 

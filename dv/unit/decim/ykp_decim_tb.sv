@@ -4,8 +4,8 @@ module ykp_decim_tb;
 
   localparam int unsigned MaxLines = 400000;
   localparam int unsigned MaxOutputs = 40000;
-  localparam int unsigned BaseLong = 35;
-  localparam int unsigned BaseShort = 30;
+  localparam int unsigned BaseLong = 32;
+  localparam int unsigned BaseShort = 27;
   localparam int unsigned StepLong = 12;
   localparam int unsigned StepShort = 7;
   localparam int unsigned Spread = 2;
