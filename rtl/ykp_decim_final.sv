@@ -111,12 +111,6 @@ module ykp_decim_final
   // Word g holds samples R*g, R*g - 1 and R*g - 2 in slots 0, 1 and 2. Phase p goes to slot
   // R - p, so a group is complete when its phase 0 sample arrives. With R = 2 slot 2 repeats
   // slot 0 of the group before, which lets the short filter fold its taps like the long one.
-  logic [1:0] next_phase_q[Lanes][Contexts];
-  logic [GroupW-1:0] next_group_q[Lanes][Contexts];
-  logic [FillW-1:0] fill_q[Lanes][Contexts];
-  logic [Contexts-1:0] short_q[Lanes];
-  sample_t stage_q[Lanes][Contexts][1:Slots-1];
-
   logic [Lanes-1:0] short_now;
   logic [Lanes-1:0][1:0] phase_now;
   logic [Lanes-1:0][GroupW-1:0] group_now;
@@ -126,33 +120,37 @@ module ykp_decim_final
   job_t [Lanes-1:0] job_in;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_input
+    logic [1:0] next_phase_q[Contexts];
+    logic [GroupW-1:0] next_group_q[Contexts];
+    logic [FillW-1:0] fill_q[Contexts];
+    logic [Contexts-1:0] short_q;
+    sample_t stage_q[Contexts][1:Slots-1];
     logic [1:0] last_phase;
     logic stage_slot;
     sample_t in_sample;
 
-    assign short_now[l] = in_first[l] ? in_short[l] : short_q[l][in_ctx[l]];
-    assign phase_now[l] = in_first[l] ? 2'd0 : next_phase_q[l][in_ctx[l]];
+    assign short_now[l] = in_first[l] ? in_short[l] : short_q[in_ctx[l]];
+    assign phase_now[l] = in_first[l] ? 2'd0 : next_phase_q[in_ctx[l]];
     // a new run starts on a fresh group so that jobs of the old run keep their samples
-    assign group_now[l] = in_first[l] ? next_group_q[l][in_ctx[l]] + 1'b1 :
-        next_group_q[l][in_ctx[l]];
+    assign group_now[l] = in_first[l] ? next_group_q[in_ctx[l]] + 1'b1 : next_group_q[in_ctx[l]];
     assign last_phase = short_now[l] ? 2'd1 : 2'd2;
     assign fill_now[l] = in_first[l] ? FillW'(1) :
-        (&fill_q[l][in_ctx[l]]) ? fill_q[l][in_ctx[l]] : fill_q[l][in_ctx[l]] + 1'b1;
+        (&fill_q[in_ctx[l]]) ? fill_q[in_ctx[l]] : fill_q[in_ctx[l]] + 1'b1;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         for (int c = 0; c < Contexts; c++) begin
-          next_phase_q[l][c] <= '0;
-          next_group_q[l][c] <= '0;
-          fill_q[l][c] <= '0;
+          next_phase_q[c] <= '0;
+          next_group_q[c] <= '0;
+          fill_q[c] <= '0;
         end
-        short_q[l] <= '0;
+        short_q <= '0;
       end else if (in_valid[l]) begin
-        next_phase_q[l][in_ctx[l]] <= (phase_now[l] == last_phase) ? 2'd0 : phase_now[l] + 1'b1;
-        next_group_q[l][in_ctx[l]] <= (phase_now[l] == last_phase) ? group_now[l] + 1'b1 :
+        next_phase_q[in_ctx[l]] <= (phase_now[l] == last_phase) ? 2'd0 : phase_now[l] + 1'b1;
+        next_group_q[in_ctx[l]] <= (phase_now[l] == last_phase) ? group_now[l] + 1'b1 :
             group_now[l];
-        fill_q[l][in_ctx[l]] <= fill_now[l];
-        short_q[l][in_ctx[l]] <= short_now[l];
+        fill_q[in_ctx[l]] <= fill_now[l];
+        short_q[in_ctx[l]] <= short_now[l];
       end
     end
 
@@ -164,17 +162,17 @@ module ykp_decim_final
       if (in_valid[l]) begin
         if (phase_now[l] != 2'd0) begin
           if (stage_slot) begin
-            stage_q[l][in_ctx[l]][1] <= in_sample;
+            stage_q[in_ctx[l]][1] <= in_sample;
           end else begin
-            stage_q[l][in_ctx[l]][2] <= in_sample;
+            stage_q[in_ctx[l]][2] <= in_sample;
           end
         end else if (short_now[l]) begin
-          stage_q[l][in_ctx[l]][2] <= in_sample;
+          stage_q[in_ctx[l]][2] <= in_sample;
         end
       end
     end
 
-    assign word_in[l] = {stage_q[l][in_ctx[l]][2], stage_q[l][in_ctx[l]][1], in_sample};
+    assign word_in[l] = {stage_q[in_ctx[l]][2], stage_q[in_ctx[l]][1], in_sample};
     assign word_write[l] = in_valid[l] && (phase_now[l] == 2'd0);
     assign job_in[l] = '{
             ctx: in_ctx[l],
