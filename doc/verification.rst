@@ -194,7 +194,7 @@ Results
    * - ``ifft2``, seeds 1 to 7, both simulators
      - every output bit exact
    * - ``decim``, seeds 1 to 7, both simulators
-     - every output bit exact and within its delay bound; the delay is 37 to 63 cycles at ratio 24 and 28 to 60 at ratio 16
+     - every output of both lanes bit exact and within its delay bound; the delay is 32 to 67 cycles at ratio 24 and 27 to 65 at ratio 16
    * - ``ykp_accuracy.py --occasions 2000 --noise-only 700``, models without the window guard
      - detected sets equal on 1,981 of 2,000 occasions (99.05 %); over the 4,793 common detections the power differs by +0.04 dB on average and by more than 0.2 dB on 6 weak detections (largest 0.35 dB), the timing advance by at most 0.07 samples; no false alarm in 19,148 noise-only windows
    * - ``ykp_accuracy.py --occasions 0 --noise-only 800 --seed 2``, models without the window guard
