@@ -308,4 +308,4 @@ While ``arm.abort[c]`` is high, ``arm_ready[c]`` is low. In the first cycle of t
 Checkers
 ~~~~~~~~
 
-``ykp_fe_chk`` covers the unit's handshakes and half requests, and ``ykp_fe_cell_chk`` the event bookkeeping of a cell. ``ykp_fe_cell_chk`` also recomputes the energy of every antenna block from the capture-memory writes and requires the energy length of each queued transform job to match it. ``ykp_fe_lane_chk`` requires kept samples of a lane to be at least two cycles apart, which the shared squaring multiplier relies on. ``ykp_decim_final_chk`` requires the final-stage engine to take at most one job per cycle, only from a queue that holds one and only when it is free, and to deliver at most one output per cycle. ``ykp_fe_fifo_chk`` forbids overflow and underflow of every front-end queue, including the final stage's job queues.
+``ykp_fe_chk`` covers the unit's handshakes and half requests, and ``ykp_fe_cell_chk`` the event bookkeeping of a cell. ``ykp_fe_cell_chk`` also recomputes the energy of every antenna block from the capture-memory writes and requires the energy length of each queued transform job to match it. ``ykp_fe_lane_chk`` requires kept samples of a lane to be at least two cycles apart, which the shared squaring multiplier relies on. ``ykp_decim_final_chk`` requires the final-stage engine to take at most one job per cycle, only from a queue that holds one and only when it is free, and to deliver at most one output per cycle. It also requires every group that an iteration reads to be still in the history, that is fewer than 14 newer groups of the context written. ``ykp_fe_fifo_chk`` forbids overflow and underflow of every front-end queue, including the final stage's job queues.
