@@ -39,37 +39,74 @@ module ykp_fe
   logic [NumLanes-1:0][WordW-1:0] wr_data;
   logic [NumLanes-1:0] wr_last;
   logic [NumLanes-1:0][PeakW-1:0] wr_peak;
+  logic [NumLanes-1:0][EnergyLenW-1:0] wr_energy_len;
   logic [NumLanes-1:0] wr_pop;
+  logic [NumLanes-1:0] mix_valid;
+  logic [NumLanes-1:0] mix_ctx;
+  logic [NumLanes-1:0] mix_first;
+  logic [NumLanes-1:0] mix_short;
+  cplx_t [NumLanes-1:0] mix_data;
+  logic [NumLanes-1:0] dec_valid;
+  logic [NumCells-1:0] dec_ctx;
+  logic [NumCells-1:0] dec_first;
+  cplx_t [NumCells-1:0] dec_data;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     ykp_fe_lane #(
         .Lane(l)
     ) u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .tvalid      (lane_tvalid[l]),
-        .tdata       (lane_tdata[l]),
-        .tuser       (lane_tuser[l]),
-        .lane_error  (stat.lane_error[l]),
-        .beat_valid  (beat_valid[l]),
-        .beat_ctx    (beat_ctx[l]),
-        .beat_marker (beat_marker[l]),
-        .feed        (feed[l]),
-        .feed_first  (feed_first[l]),
-        .feed_freq   (feed_freq[l]),
-        .feed_short  (feed_short[l]),
-        .keep        (keep[l]),
-        .flush       (flush[l/2]),
-        .cap_short   (cap_short[l/2]),
-        .cap_two_reps(cap_two_reps[l/2]),
-        .wr_valid    (wr_valid[l]),
-        .wr_rep      (wr_rep[l]),
-        .wr_bank     (wr_bank[l]),
-        .wr_addr     (wr_addr[l]),
-        .wr_data     (wr_data[l]),
-        .wr_last     (wr_last[l]),
-        .wr_peak     (wr_peak[l]),
-        .wr_pop      (wr_pop[l])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .tvalid       (lane_tvalid[l]),
+        .tdata        (lane_tdata[l]),
+        .tuser        (lane_tuser[l]),
+        .lane_error   (stat.lane_error[l]),
+        .beat_valid   (beat_valid[l]),
+        .beat_ctx     (beat_ctx[l]),
+        .beat_marker  (beat_marker[l]),
+        .feed         (feed[l]),
+        .feed_first   (feed_first[l]),
+        .feed_freq    (feed_freq[l]),
+        .feed_short   (feed_short[l]),
+        .keep         (keep[l]),
+        .flush        (flush[l/2]),
+        .cap_short    (cap_short[l/2]),
+        .cap_two_reps (cap_two_reps[l/2]),
+        .mix_valid    (mix_valid[l]),
+        .mix_ctx      (mix_ctx[l]),
+        .mix_first    (mix_first[l]),
+        .mix_short    (mix_short[l]),
+        .mix_data     (mix_data[l]),
+        .dec_valid    (dec_valid[l]),
+        .dec_ctx      (dec_ctx[l/2]),
+        .dec_first    (dec_first[l/2]),
+        .dec_data     (dec_data[l/2]),
+        .wr_valid     (wr_valid[l]),
+        .wr_rep       (wr_rep[l]),
+        .wr_bank      (wr_bank[l]),
+        .wr_addr      (wr_addr[l]),
+        .wr_data      (wr_data[l]),
+        .wr_last      (wr_last[l]),
+        .wr_peak      (wr_peak[l]),
+        .wr_energy_len(wr_energy_len[l]),
+        .wr_pop       (wr_pop[l])
+    );
+  end
+
+  // decimators, one per cell
+  for (genvar c = 0; c < NumCells; c++) begin : g_decim
+    ykp_decim u_decim (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (mix_valid[2*c+:2]),
+        .in_ctx   (mix_ctx[2*c+:2]),
+        .in_first (mix_first[2*c+:2]),
+        .in_short (mix_short[2*c+:2]),
+        .in_data  (mix_data[2*c+:2]),
+        .out_valid(dec_valid[2*c+:2]),
+        .out_ctx  (dec_ctx[c]),
+        .out_first(dec_first[c]),
+        .out_data (dec_data[c])
     );
   end
 
@@ -91,56 +128,57 @@ module ykp_fe
     ykp_fe_cell #(
         .Cell(c)
     ) u_cell (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .arm_valid   (arm.arm_valid[c]),
-        .arm_ready   (arm.arm_ready[c]),
-        .arm_slot    (arm.arm_slot[c]),
-        .arm_cfg     (arm.arm_cfg[c]),
-        .cell_abort  (arm.cell_abort[c]),
-        .marker      (arm.marker[c]),
-        .subframe    (arm.subframe[c]),
-        .beat_valid  (beat_valid[2*c+:2]),
-        .beat_ctx    (beat_ctx[2*c+:2]),
-        .beat_marker (beat_marker[2*c+:2]),
-        .feed        (feed[2*c+:2]),
-        .feed_first  (feed_first[2*c+:2]),
-        .feed_freq   (feed_freq[2*c+:2]),
-        .feed_short  (feed_short[2*c+:2]),
-        .keep        (keep[2*c+:2]),
-        .flush       (flush[c]),
-        .cap_short   (cap_short[c]),
-        .cap_two_reps(cap_two_reps[c]),
-        .wr_valid    (wr_valid[2*c+:2]),
-        .wr_rep      (wr_rep[2*c+:2]),
-        .wr_bank     (wr_bank[2*c+:2]),
-        .wr_addr     (wr_addr[2*c+:2]),
-        .wr_data     (wr_data[2*c+:2]),
-        .wr_last     (wr_last[2*c+:2]),
-        .wr_peak     (wr_peak[2*c+:2]),
-        .wr_pop      (wr_pop[2*c+:2]),
-        .cap_we      (cap_wr.we[c]),
-        .cap_half    (cap_wr.half[c]),
-        .cap_addr    (cap_wr.addr[c]),
-        .cap_data    (cap_wr.data[c]),
-        .half_state  (half.state[c]),
-        .take_req    (take_req[c]),
-        .take_half   (take_half[c]),
-        .take_grant  (take_grant[c]),
-        .done_req    (done_req[c]),
-        .done_half   (done_half[c]),
-        .done_grant  (done_grant[c]),
-        .free_req    (free_req[c]),
-        .free_half   (free_half[c]),
-        .free_grant  (free_grant[c]),
-        .job_valid   (fft_job.valid[c]),
-        .job         (fft_job.job[c]),
-        .job_ready   (fft_job.ready[c]),
-        .evt_valid   (evt_valid[c]),
-        .evt         (evt[c]),
-        .evt_pop     (evt_pop[c]),
-        .stream_error(stat.stream_error[c]),
-        .overrun     (stat.overrun[c])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .arm_valid    (arm.arm_valid[c]),
+        .arm_ready    (arm.arm_ready[c]),
+        .arm_slot     (arm.arm_slot[c]),
+        .arm_cfg      (arm.arm_cfg[c]),
+        .cell_abort   (arm.cell_abort[c]),
+        .marker       (arm.marker[c]),
+        .subframe     (arm.subframe[c]),
+        .beat_valid   (beat_valid[2*c+:2]),
+        .beat_ctx     (beat_ctx[2*c+:2]),
+        .beat_marker  (beat_marker[2*c+:2]),
+        .feed         (feed[2*c+:2]),
+        .feed_first   (feed_first[2*c+:2]),
+        .feed_freq    (feed_freq[2*c+:2]),
+        .feed_short   (feed_short[2*c+:2]),
+        .keep         (keep[2*c+:2]),
+        .flush        (flush[c]),
+        .cap_short    (cap_short[c]),
+        .cap_two_reps (cap_two_reps[c]),
+        .wr_valid     (wr_valid[2*c+:2]),
+        .wr_rep       (wr_rep[2*c+:2]),
+        .wr_bank      (wr_bank[2*c+:2]),
+        .wr_addr      (wr_addr[2*c+:2]),
+        .wr_data      (wr_data[2*c+:2]),
+        .wr_last      (wr_last[2*c+:2]),
+        .wr_peak      (wr_peak[2*c+:2]),
+        .wr_energy_len(wr_energy_len[2*c+:2]),
+        .wr_pop       (wr_pop[2*c+:2]),
+        .cap_we       (cap_wr.we[c]),
+        .cap_half     (cap_wr.half[c]),
+        .cap_addr     (cap_wr.addr[c]),
+        .cap_data     (cap_wr.data[c]),
+        .half_state   (half.state[c]),
+        .take_req     (take_req[c]),
+        .take_half    (take_half[c]),
+        .take_grant   (take_grant[c]),
+        .done_req     (done_req[c]),
+        .done_half    (done_half[c]),
+        .done_grant   (done_grant[c]),
+        .free_req     (free_req[c]),
+        .free_half    (free_half[c]),
+        .free_grant   (free_grant[c]),
+        .job_valid    (fft_job.valid[c]),
+        .job          (fft_job.job[c]),
+        .job_ready    (fft_job.ready[c]),
+        .evt_valid    (evt_valid[c]),
+        .evt          (evt[c]),
+        .evt_pop      (evt_pop[c]),
+        .stream_error (stat.stream_error[c]),
+        .overrun      (stat.overrun[c])
     );
   end
 
