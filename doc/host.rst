@@ -15,7 +15,7 @@ A write to a counter clears it whatever the strobes. If the counted event falls 
 Descriptor fetch
 ----------------
 
-A cell starts a fetch when it is enabled and not aborting, ``DRING_PROD`` differs from ``DRING_CONS``, a descriptor slot is free and the cell has no descriptor of its own in progress (fetching, in the shadow or waiting to send an error record). The lowest free slot is taken and counts in ``STATUS`` bits 6:4 from then until it is freed. ``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH`` and ``BUDGET`` are copied into the slot in that cycle. The entry address is ``DRING_BASE`` + 256 × (``DRING_CONS`` mod 2^``DRING_LOG2``). A new ``DRING_LOG2`` applies to fetches that start from the second cycle after its write.
+A cell starts a fetch when it is enabled and not aborting, ``DRING_PROD`` differs from ``DRING_CONS``, a descriptor slot is free and the cell has no descriptor of its own in progress (fetching, in the shadow or waiting to send an error record). The lowest free slot is taken and counts in ``STATUS`` bits 6:4 from then until it is freed. ``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET`` and ``GUARD`` are copied into the slot in that cycle. The entry address is ``DRING_BASE`` + 256 × (``DRING_CONS`` mod 2^``DRING_LOG2``). A new ``DRING_LOG2`` applies to fetches that start from the second cycle after its write.
 
 The two cells share one address register on the AR channel. When both cells request, the grant alternates, so a cell waits at most one address handshake of the other. A cell has at most one read outstanding, counted from the cycle its address enters the register until its last beat has been taken in. ``rready`` is high whenever the block is out of reset. R beats are registered once and routed by ``rid``. A beat for a cell with no read outstanding is ignored.
 
@@ -98,6 +98,9 @@ Events and counters
      - 3
    * - ``sched_ctl.expired[c]``
      - ``CNT_EXPIRED``
+     - none
+   * - ``fft_stat.sat[c]``
+     - ``CNT_FFT_SAT``
      - none
    * - error record accepted
      - ``CNT_DESC_ERROR``

@@ -6,6 +6,7 @@ ykp_cap_evt_if.sv
 ykp_cap_wr_if.sv
 ykp_fe_stat_if.sv
 ykp_fft_done_if.sv
+ykp_fft_stat_if.sv
 ykp_fft_job_if.sv
 ykp_half_if.sv
 ykp_item_if.sv

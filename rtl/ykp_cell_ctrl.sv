@@ -17,6 +17,7 @@ module ykp_cell_ctrl
     input  logic [  FactorW-1:0] sidelobe,
     input  logic [  FactorW-1:0] pre_thresh,
     input  logic [  BudgetW-1:0] budget,
+    input  logic [   GuardW-1:0] guard,
     output logic [ RingIdxW-1:0] dring_cons,
     output logic [    SlotW : 0] slots_used,
     output logic                 read_error,
@@ -376,7 +377,7 @@ module ykp_cell_ctrl
           cfg_q[s].sidelobe   <= sidelobe;
           cfg_q[s].pre_thresh <= pre_thresh;
           cfg_q[s].budget     <= budget;
-          cfg_q[s].guard      <= GuardW'(2);
+          cfg_q[s].guard      <= guard;
         end
         if (write_slot && beat_q == '0) begin
           cfg_q[s].start_subframe <= beat_data[15:0];

@@ -37,6 +37,7 @@ module ykp_host
 
     ykp_arm_if.host       arm,
     ykp_fe_stat_if.host   stat,
+    ykp_fft_stat_if.host  fft_stat,
     ykp_slot_if.host      slot,
     ykp_release_if.host   slot_release,
     ykp_rec_if.host       rec,
@@ -58,6 +59,7 @@ module ykp_host
   logic [NumCells-1:0][FactorW-1:0] sidelobe;
   logic [NumCells-1:0][FactorW-1:0] pre_thresh;
   logic [NumCells-1:0][BudgetW-1:0] budget;
+  logic [NumCells-1:0][GuardW-1:0] guard;
 
   // cell controller outputs
   logic [NumCells-1:0][RingIdxW-1:0] dring_cons;
@@ -146,6 +148,7 @@ module ykp_host
       .desc_error   (desc_error),
       .read_error   (read_error),
       .drained      (drained),
+      .fft_sat      (fft_stat.sat),
       .subframe     (subframe),
       .dring_cons   (dring_cons),
       .rring_wr     (rpt.wr_index),
@@ -163,6 +166,7 @@ module ykp_host
       .sidelobe     (sidelobe),
       .pre_thresh   (pre_thresh),
       .budget       (budget),
+      .guard        (guard),
       .weight       (sched.weight),
       .irq          (irq)
   );
@@ -213,6 +217,7 @@ module ykp_host
         .sidelobe       (sidelobe[c]),
         .pre_thresh     (pre_thresh[c]),
         .budget         (budget[c]),
+        .guard          (guard[c]),
         .dring_cons     (dring_cons[c]),
         .slots_used     (slots_used[c]),
         .read_error     (read_error[c]),

@@ -24,6 +24,7 @@ module ykp_regs
     input logic [NumCells-1:0] desc_error,
     input logic [NumCells-1:0] read_error,
     input logic [NumCells-1:0] drained,
+    input logic [NumCells-1:0] fft_sat,
 
     input subframe_t [NumCells-1:0]               subframe,
     input logic      [NumCells-1:0][RingIdxW-1:0] dring_cons,
@@ -43,6 +44,7 @@ module ykp_regs
     output logic [NumCells-1:0][  FactorW-1:0] sidelobe,
     output logic [NumCells-1:0][  FactorW-1:0] pre_thresh,
     output logic [NumCells-1:0][  BudgetW-1:0] budget,
+    output logic [NumCells-1:0][   GuardW-1:0] guard,
     output logic [NumCells-1:0][  WeightW-1:0] weight,
     output logic [NumCells-1:0]                irq
 );
@@ -73,21 +75,26 @@ module ykp_regs
   localparam int unsigned RegSubframe = 20;
   localparam int unsigned RegCntFirst = 21;
   localparam int unsigned RegCntLast = 26;
+  localparam int unsigned RegGuard = 27;
+  localparam int unsigned RegCntFftSat = 28;
+  localparam int unsigned RegLast = RegCntFftSat;
 
   localparam int unsigned RegIndexW = 5;
-  localparam int unsigned NumCounters = RegCntLast - RegCntFirst + 1;
+  localparam int unsigned NumCounters = RegCntLast - RegCntFirst + 2;
   localparam int unsigned CntDropped = 0;
   localparam int unsigned CntOverrun = 1;
   localparam int unsigned CntDescError = 2;
   localparam int unsigned CntRptError = 3;
   localparam int unsigned CntStreamError = 4;
   localparam int unsigned CntExpired = 5;
+  localparam int unsigned CntFftSat = 6;
 
   localparam logic [FactorW-1:0] ThreshAReset = 16'h0A00;
   localparam logic [FactorW-1:0] SidelobeReset = 16'h0A00;
   localparam logic [FactorW-1:0] PreThreshReset = 16'h0200;
   localparam logic [BudgetW-1:0] BudgetReset = 20'd80000;
   localparam logic [WeightW-1:0] WeightReset = 4'd1;
+  localparam logic [GuardW-1:0] GuardReset = 2'd2;
   localparam logic [RingLog2W-1:0] Log2Max = RingLog2W'(RingLog2Max);
 
   typedef enum logic [1:0] {
@@ -98,6 +105,11 @@ module ykp_regs
   } access_e;
 
   typedef logic [CountW-1:0] count_t;
+
+  // register index of each counter
+  function automatic logic [RegIndexW-1:0] counter_reg(input int unsigned k);
+    return (k == CntFftSat) ? RegIndexW'(RegCntFftSat) : RegIndexW'(RegCntFirst + k);
+  endfunction
 
   // apb decode
   logic setup;
@@ -138,6 +150,7 @@ module ykp_regs
   logic [NumCells-1:0][FactorW-1:0] pre_thresh_q;
   logic [NumCells-1:0][BudgetW-1:0] budget_q;
   logic [NumCells-1:0][WeightW-1:0] weight_q;
+  logic [NumCells-1:0][GuardW-1:0] guard_q;
   count_t [NumCells-1:0][NumCounters-1:0] counter_q;
   count_t [NumLanes-1:0] lane_errors_q;
 
@@ -161,7 +174,7 @@ module ykp_regs
         decode_kind  = AccLane;
         decode_index = RegIndexW'(apb_paddr[3:2]);
       end else if ((apb_paddr[11:8] == 4'h1 || apb_paddr[11:8] == 4'h2)
-                   && apb_paddr[7:2] <= 6'(RegCntLast)) begin
+                   && apb_paddr[7:2] <= 6'(RegLast)) begin
         decode_kind  = AccCell;
         decode_cell  = apb_paddr[9];
         decode_index = apb_paddr[6:2];
@@ -206,9 +219,10 @@ module ykp_regs
           RegIndexW'(RegBudget): read_data = ApbDataW'(budget_q[decode_cell]);
           RegIndexW'(RegWeight): read_data = ApbDataW'(weight_q[decode_cell]);
           RegIndexW'(RegSubframe): read_data = ApbDataW'(subframe[decode_cell]);
+          RegIndexW'(RegGuard): read_data = ApbDataW'(guard_q[decode_cell]);
           default: begin
             for (int k = 0; k < NumCounters; k++) begin
-              if (decode_index == RegIndexW'(RegCntFirst + k)) begin
+              if (decode_index == counter_reg(k)) begin
                 read_data = ApbDataW'(counter_q[decode_cell][k]);
               end
             end
@@ -269,7 +283,7 @@ module ykp_regs
 
   // cell register blocks
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
-    logic [RegCntLast:0] write_hit;
+    logic [RegLast:0] write_hit;
     logic ctrl_write;
     logic abort_start;
     logic enable_set;
@@ -277,7 +291,7 @@ module ykp_regs
     logic [IrqW-1:0] irq_clear;
     logic [NumCounters-1:0] counter_event;
 
-    for (genvar r = 0; r <= RegCntLast; r++) begin : g_hit
+    for (genvar r = 0; r <= RegLast; r++) begin : g_hit
       assign write_hit[r] = access_write && acc_kind_q == AccCell && acc_cell_q == cell_t'(c)
           && acc_index_q == RegIndexW'(r);
     end
@@ -366,6 +380,7 @@ module ykp_regs
         pre_thresh_q[c]    <= PreThreshReset;
         budget_q[c]        <= BudgetReset;
         weight_q[c]        <= WeightReset;
+        guard_q[c]         <= GuardReset;
       end else begin
         if (write_hit[RegDringBaseLo]) begin
           dring_base_lo_q[c] <= (dring_base_lo_q[c] & keep_mask[31:8]) | set_bits[31:8];
@@ -409,6 +424,9 @@ module ykp_regs
         if (write_hit[RegWeight]) begin
           weight_q[c] <= (weight_q[c] & keep_mask[WeightW-1:0]) | set_bits[WeightW-1:0];
         end
+        if (write_hit[RegGuard]) begin
+          guard_q[c] <= (guard_q[c] & keep_mask[GuardW-1:0]) | set_bits[GuardW-1:0];
+        end
       end
     end
 
@@ -419,6 +437,7 @@ module ykp_regs
     assign counter_event[CntRptError] = rpt_axi_error[c];
     assign counter_event[CntStreamError] = stream_error[c];
     assign counter_event[CntExpired] = expired[c];
+    assign counter_event[CntFftSat] = fft_sat[c];
 
     for (genvar k = 0; k < NumCounters; k++) begin : g_counter
       always_ff @(posedge clk) begin
@@ -426,7 +445,7 @@ module ykp_regs
           counter_q[c][k] <= '0;
         end else begin
           counter_q[c][k] <=
-              count_next(counter_q[c][k], counter_event[k], write_hit[RegCntFirst+k]);
+              count_next(counter_q[c][k], counter_event[k], write_hit[counter_reg(k)]);
         end
       end
     end
@@ -445,6 +464,7 @@ module ykp_regs
     assign sidelobe[c] = sidelobe_q[c];
     assign pre_thresh[c] = pre_thresh_q[c];
     assign budget[c] = budget_q[c];
+    assign guard[c] = guard_q[c];
     assign weight[c] = (weight_q[c] == '0) ? WeightW'(1) : weight_q[c];
   end
 

@@ -95,6 +95,7 @@ module ykp_top (
   ykp_smem_port_if corr_port ();
   ykp_fft_job_if fft_job ();
   ykp_fft_done_if fft_done ();
+  ykp_fft_stat_if fft_stat ();
   ykp_cap_evt_if cap_evt ();
   ykp_item_if work_item ();
   ykp_root_if root ();
@@ -140,6 +141,7 @@ module ykp_top (
       .irq(irq),
       .arm(arm.host),
       .stat(fe_stat.host),
+      .fft_stat(fft_stat.host),
       .slot(slot.host),
       .slot_release(recycle.host),
       .rec(rec.host),

@@ -39,6 +39,8 @@
 #define YKP_CNT_RPT_ERROR           0x60u
 #define YKP_CNT_STREAM_ERROR        0x64u
 #define YKP_CNT_EXPIRED             0x68u
+#define YKP_GUARD                   0x6Cu
+#define YKP_CNT_FFT_SAT             0x70u
 
 #define YKP_CELL_REG(c, reg)        (YKP_CELL_BASE(c) + (reg))
 
@@ -87,6 +89,8 @@
 #define YKP_BUDGET_RESET            80000u
 #define YKP_WEIGHT_MASK             0x0000000Fu
 #define YKP_WEIGHT_RESET            1u
+#define YKP_GUARD_MASK              0x00000003u
+#define YKP_GUARD_RESET             2u
 #define YKP_SUBFRAME_MASK           0x0000FFFFu
 #define YKP_SUBFRAME_RESET          0xFFFFu
 #define YKP_COUNTER_MASK            0x0000FFFFu
