@@ -7,7 +7,8 @@ module ykp_fft
     ykp_fft_done_if.fft done,
     ykp_half_if.fft half,
     ykp_smem_port_if.master port0,
-    ykp_smem_port_if.master port1
+    ykp_smem_port_if.master port1,
+    ykp_fft_stat_if.fft stat
 );
 
   localparam int unsigned QueueDepth = 4;
@@ -17,6 +18,12 @@ module ykp_fft
   localparam int unsigned OpenW = 2;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned PeakW = 15;
+  localparam int unsigned HalvingW = 4;
+  localparam int unsigned ExcessW = EnergyLenW + 2;
+  localparam int unsigned NormTarget = 13;
+  localparam int unsigned EnergyTarget = 22;
+  localparam int unsigned LongLog2 = 10;
+  localparam int unsigned ShortLog2 = 8;
   localparam int unsigned ReadLat = SmemRdLat + 1;
   localparam int unsigned LongHalfWords = FftLong / 2;
   localparam int unsigned ShortHalfWords = FftShort / 2;
@@ -51,15 +58,31 @@ module ykp_fft
     SeqRead = 2'd2
   } seq_e;
 
-  // 14 minus the bit length of the peak, so that the largest component
-  // after the shift is at most 2^14
+  // 13 minus the bit length of the peak, which leaves the largest component
+  // at most 2^13
   function automatic logic signed [ShiftW-1:0] norm_shift(input logic [PeakW-1:0] peak);
     logic [ShiftW-1:0] length;
     length = '0;
     for (int b = 0; b < PeakW; b++) begin
       if (peak[b]) length = ShiftW'(b + 1);
     end
-    norm_shift = ShiftW'(PeakW - 1) - length;
+    norm_shift = ShiftW'(NormTarget) - length;
+  endfunction
+
+  // halving stages from the energy length of the normalized block, so that
+  // the mean square of an output component falls in [2^20, 2^22)
+  function automatic logic [HalvingW-1:0] halvings(input logic [EnergyLenW-1:0] length,
+                                                   input logic signed [ShiftW-1:0] shift,
+                                                   input logic short_seq);
+    logic signed [ExcessW-1:0] excess;
+    logic [ExcessW-2:0] quotient;
+    logic [HalvingW-1:0] limit;
+    excess = $signed({2'b00, length}) + ExcessW'(shift) + ExcessW'(shift) - ExcessW'(EnergyTarget);
+    quotient = excess[ExcessW-1:1];
+    limit = short_seq ? HalvingW'(ShortLog2) : HalvingW'(LongLog2);
+    if (excess < 0) return '0;
+    if (quotient > (ExcessW - 1)'(limit)) return limit;
+    return HalvingW'(quotient);
   endfunction
 
   // job queues
@@ -83,6 +106,7 @@ module ykp_fft
   seq_e seq_q;
   active_t job_q;
   logic signed [NumAntennas-1:0][ShiftW-1:0] shifts_q;
+  logic [NumAntennas-1:0][EnergyLenW-1:0] lengths_q;
   ant_t antenna_q;
   logic [WordAddrW-1:0] word_q;
   logic phase_q;
@@ -92,6 +116,7 @@ module ykp_fft
   logic read_last;
   logic [WordAddrW-1:0] last_word;
   logic signed [ShiftW-1:0] feed_shift_q;
+  logic [HalvingW-1:0] feed_halvings_q;
   logic [ReadLat-1:0] rd_valid_q;
   logic [ReadLat-1:0] rd_first_q;
   logic [ReadLat-1:0] rd_bank_q;
@@ -110,6 +135,8 @@ module ykp_fft
   logic [PointW-1:0] core_out_bin;
   cplx_t core_out_data;
   exp_t core_out_exponent;
+  logic core_out_saturated;
+  logic [NumCells-1:0] sat_q;
 
   // write side
   logic ctx_push;
@@ -255,10 +282,14 @@ module ykp_fft
           short_seq: queue_head[pick].job.short_seq
       };
       for (int a = 0; a < NumAntennas; a++) begin
-        shifts_q[a] <= norm_shift(queue_head[pick].job.peak[a][PeakW-1:0]);
+        shifts_q[a]  <= norm_shift(queue_head[pick].job.peak[a][PeakW-1:0]);
+        lengths_q[a] <= queue_head[pick].job.energy_len[a];
       end
     end
-    if (ctx_push) feed_shift_q <= shifts_q[antenna_q];
+    if (ctx_push) begin
+      feed_shift_q <= shifts_q[antenna_q];
+      feed_halvings_q <= halvings(lengths_q[antenna_q], shifts_q[antenna_q], job_q.short_seq);
+    end
   end
 
   // a bank is written until the last spectrum word of its antenna
@@ -305,13 +336,15 @@ module ykp_fft
       .in_first(core_in_first),
       .in_short(job_q.short_seq),
       .in_shift(feed_shift_q),
+      .in_halvings(feed_halvings_q),
       .in_data(core_in_data),
       .long_idle(long_idle),
       .out_valid(core_out_valid),
       .out_first(core_out_first),
       .out_bin(core_out_bin),
       .out_data(core_out_data),
-      .out_exponent(core_out_exponent)
+      .out_exponent(core_out_exponent),
+      .out_saturated(core_out_saturated)
   );
 
   // antenna context from read to write side
@@ -383,6 +416,18 @@ module ykp_fft
     if (!rst_n) complete_q <= 1'b0;
     else complete_q <= write_last && (wctx.antenna == ant_t'(NumAntennas - 1));
   end
+
+  // one pulse per saturated antenna block, with the write of its last word
+  always_ff @(posedge clk) begin
+    if (!rst_n) sat_q <= '0;
+    else begin
+      for (int c = 0; c < NumCells; c++) begin
+        sat_q[c] <= write_last && core_out_saturated && (wctx.cell_id == cell_t'(c));
+      end
+    end
+  end
+
+  assign stat.sat = sat_q;
 
   // spectra stored
   assign half.fft_done = complete_q;

@@ -1,16 +1,23 @@
 module ykp_fft_twiddle
   import ykp_pkg::*;
 #(
-    parameter int unsigned SpanLog2 = 10
+    parameter int unsigned SpanLog2 = 10,
+    parameter int unsigned MaskW = 10
 ) (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  logic  in_valid,
-    input  logic  in_first,
-    input  cplx_t in_data,
-    output logic  out_valid,
-    output logic  out_first,
-    output cplx_t out_data
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              in_valid,
+    input  logic              in_first,
+    input  logic              in_last,
+    input  logic              in_sat,
+    input  logic  [MaskW-1:0] in_mask,
+    input  cplx_t             in_data,
+    output logic              out_valid,
+    output logic              out_first,
+    output logic              out_last,
+    output logic              out_sat,
+    output logic  [MaskW-1:0] out_mask,
+    output cplx_t             out_data
 );
 
   localparam int unsigned Stages = 6;
@@ -31,6 +38,7 @@ module ykp_fft_twiddle
 
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0] first_q;
+  logic [Stages-1:0] last_q;
   logic [Stages-2:0] bypass_q;
   cplx_t data_q[Stages-1];
 
@@ -65,11 +73,29 @@ module ykp_fft_twiddle
     if (!rst_n) begin
       valid_q <= '0;
       first_q <= '0;
+      last_q  <= '0;
     end else begin
       valid_q <= {valid_q[Stages-2:0], in_valid};
       first_q <= {first_q[Stages-2:0], in_valid & in_first};
+      last_q  <= {last_q[Stages-2:0], in_valid & in_last};
     end
   end
+
+  // stage mask and upstream saturation of the frame
+  logic [MaskW-1:0] mask_q;
+  logic upstream_sat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_q <= '0;
+      upstream_sat_q <= 1'b0;
+    end else begin
+      if (in_valid && in_first) mask_q <= in_mask;
+      if (in_valid && in_last) upstream_sat_q <= in_sat;
+    end
+  end
+
+  assign out_mask = mask_q;
 
   always_ff @(posedge clk) begin
     bypass_q  <= {bypass_q[Stages-3:0], (power == '0)};
@@ -224,24 +250,62 @@ module ykp_fft_twiddle
     rest_im_q <= low_im_q;
   end
 
-  // round half away from zero to the sample scale: the bits below carry in
-  // at half, or just above half for a negative sum
-  function automatic logic signed [SampleW-1:0] round(input high_t acc,
-                                                      input logic [Frac-1:0] rest);
+  // ties to even at the sample scale, then clamped
+  function automatic high_t round(input high_t acc, input logic [Frac-1:0] rest);
     logic up;
-    up = rest[Frac-1] && (!acc[HighW-1] || rest[Frac-2:0] != '0);
-    return SampleW'(acc + high_t'(up));
+    up = rest[Frac-1] && (rest[Frac-2:0] != '0 || acc[0]);
+    return acc + high_t'(up);
   endfunction
+
+  localparam int unsigned SignW = HighW - SampleW + 1;
+
+  function automatic logic overflow(input logic [SignW-1:0] top);
+    return !((&top) || !(|top));
+  endfunction
+
+  function automatic logic signed [SampleW-1:0] clamp(input high_t value);
+    if (!overflow(value[HighW-1:SampleW-1])) return SampleW'(value);
+    return value[HighW-1] ? {1'b1, {(SampleW - 1) {1'b0}}} : {1'b0, {(SampleW - 1) {1'b1}}};
+  endfunction
+
+  high_t rounded_re;
+  high_t rounded_im;
+  logic  sat_now;
+  logic  sticky_q;
+  logic  frame_sat_q;
+
+  assign rounded_re = round(acc_re_q, rest_re_q);
+  assign rounded_im = round(acc_im_q, rest_im_q);
+  assign sat_now = valid_q[Stages-2] && !bypass_q[Stages-2] && (overflow(
+      rounded_re[HighW-1:SampleW-1]
+  ) || overflow(
+      rounded_im[HighW-1:SampleW-1]
+  ));
 
   always_ff @(posedge clk) begin
     if (bypass_q[Stages-2]) out_data <= data_q[Stages-2];
     else begin
-      out_data.i <= round(acc_re_q, rest_re_q);
-      out_data.q <= round(acc_im_q, rest_im_q);
+      out_data.i <= clamp(rounded_re);
+      out_data.q <= clamp(rounded_im);
+    end
+  end
+
+  // saturation of the frame, handed on with its last output
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sticky_q <= 1'b0;
+      frame_sat_q <= 1'b0;
+    end else if (last_q[Stages-2]) begin
+      sticky_q <= 1'b0;
+      frame_sat_q <= sticky_q || sat_now || upstream_sat_q;
+    end else if (sat_now) begin
+      sticky_q <= 1'b1;
     end
   end
 
   assign out_valid = valid_q[Stages-1];
   assign out_first = first_q[Stages-1];
+  assign out_last  = last_q[Stages-1];
+  assign out_sat   = frame_sat_q;
 
 endmodule

@@ -184,7 +184,8 @@ module ykp_top (
       .done (fft_done.fft),
       .half (half.fft),
       .port0(fft_port0.master),
-      .port1(fft_port1.master)
+      .port1(fft_port1.master),
+      .stat (fft_stat.fft)
   );
 
   // scheduler

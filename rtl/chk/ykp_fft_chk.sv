@@ -17,7 +17,11 @@ module ykp_fft_chk
     input logic port0_en,
     input logic port1_en,
     input logic port0_we,
-    input logic port1_we
+    input logic port1_we,
+    input logic write_last,
+    input cell_t write_cell,
+    input logic core_saturated,
+    input logic [NumCells-1:0] stat_sat
 );
 
   default clocking @(posedge clk);
@@ -45,6 +49,20 @@ module ykp_fft_chk
   a_open_bound :
   assert property (open_jobs <= 2'd2);
 
+  // one pulse per saturated block, for its cell, with the write of its last word
+  for (genvar c = 0; c < NumCells; c++) begin : g_sat
+    a_sat_pulse :
+    assert property (stat_sat[c] == $past(
+        write_last && core_saturated && write_cell == cell_t'(c)
+    ));
+  end
+  a_sat_single :
+  assert property ($onehot0(stat_sat));
+  a_sat_only_last :
+  assert property (core_saturated |-> write_last);
+  c_sat :
+  cover property (stat_sat != '0);
+
   c_both_ports :
   cover property (port0_en && port1_en && (port0_we != port1_we));
   c_done_stall :
@@ -69,5 +87,9 @@ bind ykp_fft ykp_fft_chk u_chk (
     .port0_en(port0.en),
     .port1_en(port1.en),
     .port0_we(port0.we),
-    .port1_we(port1.we)
+    .port1_we(port1.we),
+    .write_last(write_last),
+    .write_cell(wctx.cell_id),
+    .core_saturated(core_out_saturated),
+    .stat_sat(stat.sat)
 );

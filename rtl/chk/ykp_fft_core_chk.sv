@@ -7,9 +7,12 @@ module ykp_fft_core_chk
     input logic in_first,
     input logic in_short,
     input logic signed [4:0] in_shift,
+    input logic [3:0] in_halvings,
     input logic long_idle,
     input logic out_valid,
-    input logic out_first
+    input logic out_first,
+    input logic [PointW-1:0] out_bin,
+    input logic out_saturated
 );
 
   logic [PointW:0] left_q;
@@ -32,11 +35,20 @@ module ykp_fft_core_chk
   a_frame_starts_first :
   assert property (in_valid && left_q == '0 |-> in_first);
   a_shift_range :
-  assert property (in_valid && in_first |-> in_shift >= -5'sd1 && in_shift <= 5'sd14);
+  assert property (in_valid && in_first |-> in_shift >= -5'sd2 && in_shift <= 5'sd13);
+  a_halvings_range :
+  assert property (in_valid && in_first |-> in_halvings <= (in_short ? 4'd8 : 4'd10));
   a_short_after_long :
   assert property (in_valid && in_first && in_short |-> long_idle);
   a_out_first_valid :
   assert property (out_first |-> out_valid);
+
+  // the saturation mark comes only with the last bin, which is always bin M - 1
+  a_saturated_last :
+  assert property (out_saturated |-> out_valid && (out_bin == PointW'(FftLong - 1)
+      || out_bin == PointW'(FftShort - 1)));
+  c_saturated :
+  cover property (out_saturated);
 
 endmodule
 
