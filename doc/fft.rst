@@ -87,19 +87,19 @@ The unit raises ``stat.sat`` of the job's cell (``ykp_fft_stat_if``) for one cyc
 Arithmetic
 ~~~~~~~~~~
 
-Each antenna block is transformed with its own normalization shift s and its own number h of halving stages. The shift puts the block peak just below 2^13, and h is chosen from the block energy so that the mean square of an output component lands between 2^20 and 2^22, whatever the level and shape of the block. Rounding in this section is to nearest with ties to even, written rne(v/2^k), and saturation clamps a component to −32,768 .. 32,767.
+Each antenna block is transformed with its own normalization shift s and its own number h of halving stages. The shift puts the block peak just below 2^14, and h is chosen from the block energy so that the mean square of an output component lands between 2^20 and 2^22, whatever the level and shape of the block. Rounding in this section is to nearest with ties to even, written rne(v/2^k), and saturation clamps a component to −32,768 .. 32,767.
 
-Normalization. For an antenna with block peak p (bits [14:0] of ``peak``, with bit 15 zero), let n be the bit length of p (0 for p = 0, otherwise floor(log₂ p) + 1) and s = 13 − n, so −2 ≤ s ≤ 13. Each component x of each time sample is replaced by x·2^s for s ≥ 0, and by rne(x·2^s) for s < 0. Every normalized component then lies in −8,192 .. 8,192.
+Normalization. For an antenna with block peak p (bits [14:0] of ``peak``, with bit 15 zero), let n be the bit length of p (0 for p = 0, otherwise floor(log₂ p) + 1) and s = 14 − n, so −1 ≤ s ≤ 14. Each component x of each time sample is replaced by x·2^s for s ≥ 0, and by rne(x/2) for s = −1. Every normalized component then lies in −16,384 .. 16,384.
 
-Halving stages. Let λ be the antenna's ``energy_len`` (0 to 42) and M = 2^L with L = 10 or 8. With t = λ + 2s − 22, the number of halving stages is h = 0 for t < 0 and h = min(L, floor(t/2)) otherwise. The stages of a transform are numbered i = 1 to L in pipeline order, so stage 1 of a 256-point transform is the first stage of the second stage pair. Stage i halves when floor(i·h/L) > floor((i − 1)·h/L), which spreads the halvings evenly and puts the last one on stage L. For example, h = 7 at L = 10 halves stages 2, 3, 5, 6, 8, 9 and 10.
+Halving stages. Let λ be the antenna's ``energy_len`` (0 to 42) and M = 2^L with L = 10 or 8. With t = λ + 2s − 22, the number of halving stages is h = 0 for t < 0 and h = min(L, floor(t/2)) otherwise. The stages of a transform are numbered i = 1 to L in pipeline order, so stage 1 of a 256-point transform is the first stage of the second stage pair. Stages 1 to h halve, and the others do not. Halving first keeps the early stages from growing, where a Zadoff-Chu block adds almost coherently.
 
 Butterflies. The core has five stage pairs, spanning N = 1,024, 256, 64, 16 and 4 points, and a 256-point transform uses the last four. A pair works on every block of N consecutive points of the stream. Its first stage takes a = y[p] and b = y[p + N/2] for the first N/2 points p of the block and writes y[p] = a + b and y[p + N/2] = a − b. Its second stage then multiplies the points of the last quarter of the block (positions 3N/4 to N − 1) by −j, that is (I, Q) becomes (Q, −I), and takes a = y[p] and b = y[p + N/4] for the first N/4 points of each half of the block, writing y[p] = a + b and y[p + N/4] = a − b. The sums, differences and the −j are formed exactly. In a halving stage each component c of a sum or difference becomes rne(c/2), which is floor(c/2) plus 1 when c mod 4 = 3. Every component is then saturated, in halving and other stages alike.
 
 Twiddles. After stage pairs 1 to 4 (of a 1,024-point transform) or 2 to 4 (of a 256-point transform), the point at position m of a pair that spans N points is multiplied by W = exp(−j2πq/1,024), with q = n·(k₁ + 2k₂)·1,024/N, where k₁ = bit log₂N − 1 of m mod N, k₂ = bit log₂N − 2 and n = m mod N/4. For q = 0 the point passes unchanged. For other q the components of W are round(32768·cos(2πq/1,024)) and round(−32768·sin(2πq/1,024)), rounded half away from zero, and they are held as 16-bit two's complement numbers. q never reaches 768, so a component of +32768 never occurs. The complex product is formed exactly, and each component v becomes rne(v/2^15), which is floor(v/2^15) plus 1 when v mod 2^15 is above 2^14, or equal to 2^14 with floor(v/2^15) odd. It is then saturated. The twiddle magnitudes come from a generated table of the first octant (``rtl/ykp_fft_rom.sv``, written by ``scripts/gen_fft_tables.py``).
 
-Saturation. A block is marked saturated when any component of a butterfly output, or of a twiddle product (q ≠ 0), lies outside −32,768 .. 32,767 before it is clamped. Normalization never saturates. Values that the unit later stores as zero count as well. By Parseval the sum of |S[f]|² over the M bins is close to M·E·4^(s−h), where E is the block energy, so a bin can saturate only when it holds more than an eighth of the block's energy at M = 1,024, or more than half of it at M = 256. A strong tone in the band is the usual cause. Noise-like and Zadoff-Chu blocks leave about one bit of headroom at every stage.
+Saturation. A block is marked saturated when any component of a butterfly output, or of a twiddle product (q ≠ 0), lies outside −32,768 .. 32,767 before it is clamped. Normalization never saturates. Values that the unit later stores as zero count as well. By Parseval the sum of |S[f]|² over the M bins is close to M·E·4^(s−h), where E is the block energy, so a bin can saturate only when it holds more than an eighth of the block's energy at M = 1,024, or more than half of it at M = 256. A strong tone in the band is the usual cause. Noise-like and Zadoff-Chu blocks keep every intermediate component below about 2^14.
 
-Exponent. A transform gives S[f] ≈ X[f]·2^−e with e = h − s, where X is the unscaled DFT of the stored 16-bit time samples. The exponent ranges from −13 to 12. Apart from blocks with h clamped at 0, the mean square of an output component lies between 2^20 and 2^22, so the energy of a stored spectrum stays below M·2^23. The error of S[f]·2^e against X[f] comes from the rounding at each stage. For noise-like and Zadoff-Chu blocks of either size it is about 63 to 67 dB below the signal.
+Exponent. A transform gives S[f] ≈ X[f]·2^−e with e = h − s, where X is the unscaled DFT of the stored 16-bit time samples. The exponent ranges from −14 to 10. Apart from blocks with h clamped at 0, the mean square of an output component lies between 2^20 and 2^22, so the energy of a stored spectrum stays below M·2^23. The error of S[f]·2^e against X[f] comes from the rounding at each stage. For noise-like and Zadoff-Chu blocks of either size it is about 55 to 59 dB below the signal.
 
 Stored bins. The core delivers bins in bit-reversed order, so bin t (t < M/2) arrives in the cycle before bin t + M/2. The unit writes word t = {S[t + M/2], S[t]} of the antenna, with S[t] stored as zero unless t ≤ (NZC − 1)/2, and S[t + M/2] stored as zero unless t ≥ M/2 − (NZC − 1)/2. The limits are t ≤ 419 and t ≥ 93 at M = 1,024, and t ≤ 69 and t ≥ 59 at M = 256.
 
@@ -134,7 +134,7 @@ Transform core
    * - ``in_shift``
      - in
      - 5
-     - normalization shift s, signed, −2 to 13, read with ``in_first``
+     - normalization shift s, signed, −1 to 14, read with ``in_first``
    * - ``in_halvings``
      - in
      - 4
