@@ -20,7 +20,7 @@ module ykp_fft
   localparam int unsigned PeakW = 15;
   localparam int unsigned HalvingW = 4;
   localparam int unsigned ExcessW = EnergyLenW + 2;
-  localparam int unsigned NormTarget = 13;
+  localparam int unsigned NormTarget = 14;
   localparam int unsigned EnergyTarget = 22;
   localparam int unsigned LongLog2 = 10;
   localparam int unsigned ShortLog2 = 8;
@@ -58,8 +58,8 @@ module ykp_fft
     SeqRead = 2'd2
   } seq_e;
 
-  // 13 minus the bit length of the peak, which leaves the largest component
-  // at most 2^13
+  // 14 minus the bit length of the peak, which leaves the largest component
+  // at most 2^14
   function automatic logic signed [ShiftW-1:0] norm_shift(input logic [PeakW-1:0] peak);
     logic [ShiftW-1:0] length;
     length = '0;

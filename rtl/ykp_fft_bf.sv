@@ -24,7 +24,7 @@ module ykp_fft_bf
   localparam int unsigned DelayLog2 = (Delay > 1) ? $clog2(Delay) : 0;
   localparam int unsigned DrainW = DelayLog2 + 1;
   localparam int unsigned SumW = SampleW + 1;
-  localparam int unsigned CopyCount = 2;
+  localparam int unsigned CopyCount = 4;
 
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [SampleW-1:0] sample_t;
@@ -47,7 +47,7 @@ module ykp_fft_bf
   endfunction
 
   logic [PointW-1:0] count_q;
-  logic [CopyCount-1:0] second_q;
+  logic [1:0] second_q;
   logic [CopyCount-1:0] rotate_q;
   logic second;
   logic rotate;
@@ -55,7 +55,7 @@ module ykp_fft_bf
   logic [DrainW-1:0] drain_q;
   logic [DrainW:0] recent_q;
   logic active;
-  logic halve_q;
+  logic [CopyCount-1:0] halve_q;
   logic [MaskW-1:0] mask_q;
 
   cplx_t delayed;
@@ -89,7 +89,7 @@ module ykp_fft_bf
 
   always_ff @(posedge clk) begin
     if (!rst_n) second_q <= '0;
-    else if (in_valid) second_q <= {CopyCount{count_next[DelayLog2]}};
+    else if (in_valid) second_q <= {2{count_next[DelayLog2]}};
   end
 
   if (Rotate) begin : g_rotate
@@ -113,10 +113,10 @@ module ykp_fft_bf
   // halving and the stage mask of the frame, taken with its first sample
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      halve_q <= 1'b0;
+      halve_q <= '0;
       mask_q  <= '0;
     end else if (in_valid && in_first) begin
-      halve_q <= in_mask[0];
+      halve_q <= {CopyCount{in_mask[0]}};
       mask_q  <= in_mask;
     end
   end
@@ -125,14 +125,15 @@ module ykp_fft_bf
 
   // butterfly, with the input turned by -j where rotate is set
   assign other_i = rotate_q[1] ? in_data.q : in_data.i;
-  assign other_q = rotate_q[1] ? in_data.i : in_data.q;
-  assign sum_i = shorten(sum_t'(delayed.i) + sum_t'(other_i), halve_q);
+  assign other_q = rotate_q[2] ? in_data.i : in_data.q;
+  assign sum_i = shorten(sum_t'(delayed.i) + sum_t'(other_i), halve_q[0]);
   assign sum_q = shorten(
-      rotate ? sum_t'(delayed.q) - sum_t'(other_q) : sum_t'(delayed.q) + sum_t'(other_q), halve_q
+      rotate ? sum_t'(delayed.q) - sum_t'(other_q) : sum_t'(delayed.q) + sum_t'(other_q), halve_q[1]
   );
-  assign diff_i = shorten(sum_t'(delayed.i) - sum_t'(other_i), halve_q);
+  assign diff_i = shorten(sum_t'(delayed.i) - sum_t'(other_i), halve_q[2]);
   assign diff_q = shorten(
-      rotate ? sum_t'(delayed.q) + sum_t'(other_q) : sum_t'(delayed.q) - sum_t'(other_q), halve_q
+      rotate_q[3] ? sum_t'(delayed.q) + sum_t'(other_q) : sum_t'(delayed.q) - sum_t'(other_q),
+      halve_q[3]
   );
 
   assign sum.i = clamp(sum_i);

@@ -30,54 +30,20 @@ module ykp_fft_core
   typedef logic signed [SampleW-1:0] sample_t;
   typedef logic [MaskW-1:0] mask_t;
 
-  localparam logic signed [ShiftW-1:0] MinusOne = ShiftW'(-1);
-  localparam logic signed [ShiftW-1:0] MinusTwo = ShiftW'(-2);
-
-  // x shifted left, or x / 2 or x / 4 rounded with ties to even
+  // x shifted left, or x / 2 rounded with ties to even
   function automatic sample_t scale(input sample_t x, input logic signed [ShiftW-1:0] shift);
     logic up;
-    if (shift == MinusOne) begin
-      up = x[1] & x[0];
-      return (x >>> 1) + sample_t'({1'b0, up});
-    end
-    if (shift == MinusTwo) begin
-      up = x[1] & (x[0] | x[2]);
-      return (x >>> 2) + sample_t'({1'b0, up});
-    end
+    up = x[1] & x[0];
+    if (shift[ShiftW-1]) return (x >>> 1) + sample_t'({1'b0, up});
     return x << shift[ShiftW-2:0];
   endfunction
 
-  // halving stages, bit i - 1 for stage i, spread so that stage i halves when
-  // floor(i h / L) steps; a short frame's stages sit in bits 2 and up
+  // the first h stages halve, bit i - 1 for stage i; a short frame's stages
+  // start at bit 2
   function automatic mask_t stage_mask(input logic [HalvingW-1:0] halvings, input logic short_seq);
-    logic [MaskW-1:0] mask;
-    if (short_seq) begin
-      unique case (halvings)
-        4'd0: mask = 10'b00000000_00;
-        4'd1: mask = 10'b10000000_00;
-        4'd2: mask = 10'b10001000_00;
-        4'd3: mask = 10'b10100100_00;
-        4'd4: mask = 10'b10101010_00;
-        4'd5: mask = 10'b11011010_00;
-        4'd6: mask = 10'b11101110_00;
-        4'd7: mask = 10'b11111110_00;
-        default: mask = 10'b11111111_00;
-      endcase
-    end else begin
-      unique case (halvings)
-        4'd0: mask = 10'b0000000000;
-        4'd1: mask = 10'b1000000000;
-        4'd2: mask = 10'b1000010000;
-        4'd3: mask = 10'b1001001000;
-        4'd4: mask = 10'b1010010100;
-        4'd5: mask = 10'b1010101010;
-        4'd6: mask = 10'b1101011010;
-        4'd7: mask = 10'b1110110110;
-        4'd8: mask = 10'b1111011110;
-        4'd9: mask = 10'b1111111110;
-        default: mask = 10'b1111111111;
-      endcase
-    end
+    mask_t mask;
+    mask = ~(mask_t'('1) << halvings);
+    if (short_seq) mask = mask << (LongLog2 - ShortLog2);
     return mask;
   endfunction
 

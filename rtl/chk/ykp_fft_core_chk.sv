@@ -35,7 +35,7 @@ module ykp_fft_core_chk
   a_frame_starts_first :
   assert property (in_valid && left_q == '0 |-> in_first);
   a_shift_range :
-  assert property (in_valid && in_first |-> in_shift >= -5'sd2 && in_shift <= 5'sd13);
+  assert property (in_valid && in_first |-> in_shift >= -5'sd1 && in_shift <= 5'sd14);
   a_halvings_range :
   assert property (in_valid && in_first |-> in_halvings <= (in_short ? 4'd8 : 4'd10));
   a_short_after_long :
