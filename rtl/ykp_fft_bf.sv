@@ -29,12 +29,22 @@ module ykp_fft_bf
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [SampleW-1:0] sample_t;
 
-  // halved with ties to even when asked, then clamped to the sample width
-  function automatic sum_t shorten(input sum_t value, input logic halve);
-    logic up;
-    up = value[1] & value[0];
-    if (halve) return (value >>> 1) + sum_t'({1'b0, up});
-    return value;
+  // a + b or a - b, halved with ties to even when asked. The halved value is
+  // (c + c[1]) / 2 for the exact c; it is formed from the halved operands and a
+  // small correction found from their two low bits, so that no increment
+  // follows the carry chain.
+  function automatic sum_t combine(input sample_t a, input sample_t b, input logic subtract,
+                                   input logic halve);
+    sample_t operand;
+    logic [2:0] low;
+    logic bit1;
+    logic [1:0] correction;
+    operand = subtract ? ~b : b;
+    if (!halve) return sum_t'(a) + sum_t'(operand) + sum_t'({1'b0, subtract});
+    low = 3'(a[0]) + 3'(operand[0]) + 3'(subtract);
+    bit1 = a[1] ^ operand[1] ^ low[1];
+    correction = 2'((low + 3'(bit1)) >> 1);
+    return (sum_t'(a) >>> 1) + (sum_t'(operand) >>> 1) + sum_t'({1'b0, correction});
   endfunction
 
   function automatic logic overflow(input sum_t value);
@@ -126,15 +136,10 @@ module ykp_fft_bf
   // butterfly, with the input turned by -j where rotate is set
   assign other_i = rotate_q[1] ? in_data.q : in_data.i;
   assign other_q = rotate_q[2] ? in_data.i : in_data.q;
-  assign sum_i = shorten(sum_t'(delayed.i) + sum_t'(other_i), halve_q[0]);
-  assign sum_q = shorten(
-      rotate ? sum_t'(delayed.q) - sum_t'(other_q) : sum_t'(delayed.q) + sum_t'(other_q), halve_q[1]
-  );
-  assign diff_i = shorten(sum_t'(delayed.i) - sum_t'(other_i), halve_q[2]);
-  assign diff_q = shorten(
-      rotate_q[3] ? sum_t'(delayed.q) + sum_t'(other_q) : sum_t'(delayed.q) - sum_t'(other_q),
-      halve_q[3]
-  );
+  assign sum_i = combine(delayed.i, other_i, 1'b0, halve_q[0]);
+  assign sum_q = combine(delayed.q, other_q, rotate, halve_q[1]);
+  assign diff_i = combine(delayed.i, other_i, 1'b1, halve_q[2]);
+  assign diff_q = combine(delayed.q, other_q, !rotate_q[3], halve_q[3]);
 
   assign sum.i = clamp(sum_i);
   assign sum.q = clamp(sum_q);

@@ -47,6 +47,31 @@ module ykp_fft_delay #(
         .rd_data(out_data)
     );
 
+  end else if (Delay > 2) begin : g_staged
+    // The input is registered so that the fan-out to every entry does not
+    // follow the butterfly, and the read runs two entries ahead to make up
+    // for it.
+    logic [Width-1:0] entry_q  [Delay];
+    logic [ PtrW-1:0] ptr_q;
+    logic [Width-1:0] in_q;
+    logic             active_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ptr_q <= '0;
+        active_q <= 1'b0;
+      end else begin
+        ptr_q <= ptr_q + 1'b1;
+        active_q <= active;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      in_q <= in_data;
+      if (active_q) entry_q[ptr_q] <= in_q;
+      out_data <= entry_q[ptr_q+PtrW'(2)];
+    end
+
   end else begin : g_flops
     logic [Width-1:0] entry_q[Delay];
     logic [ PtrW-1:0] ptr_q;
