@@ -119,6 +119,7 @@ module ykp_host
   assign arm.arm_cfg = arm_cfg;
   assign arm.cell_abort = aborting;
   assign sched.cell_abort = aborting;
+  assign rpt.cell_abort = aborting;
 
   for (genvar c = 0; c < NumCells; c++) begin : g_release
     assign slot_free[c] = slot_release.slot_free && slot_release.slot_cell == cell_t'(c);
@@ -232,6 +233,7 @@ module ykp_host
         .beat_last      (beat_last),
         .read_pending   (read_pending[c]),
         .wr_pending     (rpt.wr_pending[c]),
+        .fft_owed       (sched.owed[c]),
         .arm_valid      (arm_valid[c]),
         .arm_slot       (arm_slot[c]),
         .arm_cfg        (arm_cfg[c]),
