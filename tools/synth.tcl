@@ -1,7 +1,7 @@
-# Synthesis and timing estimate of the whole block at the slow corner.
-# gatesyn tools/synth.tcl FILE_LIST CONSTRAINTS OUT_DIR LIBERTY...
-lassign $argv file_list constraints out_dir
-set libraries [lrange $argv 3 end]
+# Synthesis and timing estimate of the block or of one unit at the slow corner.
+# gatesyn tools/synth.tcl TOP FILE_LIST CONSTRAINTS OUT_DIR LIBERTY...
+lassign $argv top file_list constraints out_dir
+set libraries [lrange $argv 4 end]
 
 foreach library $libraries {
   read_liberty $library
@@ -16,7 +16,7 @@ foreach line [split [read [open $file_list]] "\n"] {
   if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} { continue }
   lappend sources [file join $list_dir $line]
 }
-read_rtl -top ykp_top -define YKP_SRAM_MACROS {*}$sources
+read_rtl -top $top -define YKP_SRAM_MACROS {*}$sources
 read_sdc $constraints
 set_thread_count $::env(SYNTH_THREADS)
 synthesize
@@ -26,4 +26,4 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -group_count 400 -format end > $out_dir/endpoints.txt
 report_checks -path_count 1 > $out_dir/worst_path.txt
 report_cell_usage > $out_dir/cells.txt
-write_netlist $out_dir/ykp_top.v
+write_netlist $out_dir/$top.v

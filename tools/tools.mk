@@ -4,7 +4,6 @@
 SIMULATOR := poppy
 SYNTHESIS := gatesyn
 
-PDK_ROOT ?= /opt/pdk
 IHP_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 IHP_STD_SLOW := $(IHP_LIB)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 IHP_TECH_LEF := $(IHP_LIB)/sg13g2_stdcell/lef/sg13g2_tech.lef
@@ -24,9 +23,13 @@ sim_unit = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(
 # elab_check: file list, top; refuses latches, loops, undriven and multiply driven nets
 elab_check = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches -F $(1)
 
-# synth_run: file list, constraints, output folder; reports land in the output folder
-synth_run = IHP_TECH_LEF=$(IHP_TECH_LEF) SYNTH_THREADS=$$(nproc) $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) \
-	$(IHP_STD_SLOW) $(IHP_SRAM_SLOW) > $(3)/synth.log 2>&1
+# synth_run: top module, file list, constraints, output folder; reports and the netlist land in the
+# output folder, and the closing note with cells, area and slack is printed
+synth_run = test -n "$(PDK_ROOT)" && \
+	IHP_TECH_LEF=$(IHP_TECH_LEF) SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) \
+	$(IHP_STD_SLOW) $(IHP_SRAM_SLOW) > $(4)/synth.log 2>&1 && \
+	grep -h "^Note: \[FLOW-040\]" $(4)/synth.log
+SYNTH_THREADS ?= $$(nproc)
 
 # tool presence check, so a missing tool fails the target
 tools_check = command -v $(SIMULATOR) >/dev/null && command -v $(SYNTHESIS) >/dev/null
