@@ -87,11 +87,12 @@ MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
 
-# synth: full-size synthesis and timing estimate at the slow corner
+# synth: synthesis and timing estimate at the slow corner, of the whole block or of one unit (TOP=ykp_fe)
+TOP ?= ykp_top
+
 synth:
-	@mkdir -p $(BUILD)/synth
-	$(call synth_run,$(RTL_LIST),syn/ykp_top.sdc,$(BUILD)/synth)
-	@grep -h "FLOW-040" $(BUILD)/synth/synth.log
+	@mkdir -p $(BUILD)/synth/$(TOP)
+	$(call synth_run,$(TOP),$(RTL_LIST),syn/ykp_top.sdc,$(BUILD)/synth/$(TOP))
 
 clean:
 	rm -rf $(BUILD)
