@@ -19,7 +19,12 @@ foreach line [split [read [open $file_list]] "\n"] {
 read_rtl -top $top -define YKP_SRAM_MACROS {*}$sources
 read_sdc $constraints
 set_thread_count $::env(SYNTH_THREADS)
-synthesize
+# inner stages guide the equivalence check of the unit's netlists
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 report_results > $out_dir/results.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt

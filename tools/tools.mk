@@ -1,5 +1,5 @@
-# Commands of the team's simulator, synthesis and equivalence tools. The project Makefile calls only these
-# variables and functions, so a change of tools stays in this folder.
+# Commands of the team's simulator, synthesis, layout and equivalence tools. The project Makefile calls
+# only these variables and functions, so a change of tools stays in this folder.
 
 SIMULATOR := poppy
 SYNTHESIS := gatesyn
@@ -23,13 +23,62 @@ sim_unit = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(
 # elab_check: file list, top; refuses latches, loops, undriven and multiply driven nets
 elab_check = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches -F $(1)
 
-# synth_run: top module, file list, constraints, output folder; reports and the netlist land in the
-# output folder, and the closing note with cells, area and slack is printed
+# synth_run: top module, file list, constraints, output folder, optional environment; reports and the
+# netlist land in the output folder, and the closing note with cells, area and slack is printed
 synth_run = test -n "$(PDK_ROOT)" && \
-	IHP_TECH_LEF=$(IHP_TECH_LEF) SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) \
+	$(5) IHP_TECH_LEF=$(IHP_TECH_LEF) SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTHESIS) tools/synth.tcl $(1) $(2) $(3) $(4) \
 	$(IHP_STD_SLOW) $(IHP_SRAM_SLOW) > $(4)/synth.log 2>&1 && \
 	grep -h "^Note: \[FLOW-040\]" $(4)/synth.log
 SYNTH_THREADS ?= $$(nproc)
 
 # tool presence check, so a missing tool fails the target
 tools_check = command -v $(SIMULATOR) >/dev/null && command -v $(SYNTHESIS) >/dev/null
+
+# Layout and equivalence
+LAYOUT := laypnr
+EQUIVALENCE := eqcheck
+layout_tools_check = $(tools_check) && command -v $(LAYOUT) >/dev/null && command -v $(EQUIVALENCE) >/dev/null
+
+# synth_unit: top module, file list, constraints, output folder; as synth_run, and also writes the
+# inner stages that guide the equivalence check
+synth_unit = $(call synth_run,$(1),$(2),$(3),$(4),SYNTH_STAGES=$(abspath $(4))/stages)
+
+# pnr_flow: unit, work folder, cores; the stock flow with the layout tool as its OpenROAD. The flow's
+# synthesis results (1_2_yosys.v and .sdc) are put in place beforehand and marked old, so that the
+# flow starts at the floorplan.
+pnr_results = $(2)/results/ihp-sg13g2/$(1)/base
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile finish \
+	DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(2) UNIT=$(1) \
+	NETLIST=$(call pnr_results,$(1),$(2))/1_2_yosys.v NUM_CORES=$(3) \
+	OPENROAD_EXE=$$(command -v $(LAYOUT)) \
+	-o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc
+
+# equivalence_run: unit, file list, routed netlist, synthesis stages, work folder, result file.
+# The checker runs in the work folder with its inputs one folder below, and only exit 0 is a proof;
+# the result file gets "equivalent" or the exit code and its meaning.
+EQUIVALENCE_WALL_S ?= 3000
+equivalence_run = rm -rf $(5) && mkdir -p $(5)/in && \
+	cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
+	$(SYNTHESIS) ref --top $(1) --lib $(IHP_STD_SLOW) $(foreach l,$(IHP_SRAM_SLOW),--lib $(l)) \
+		-D YKP_SRAM_MACROS -F $(2) -o $(5)/in/ref.v --findings $(5)/in/findings.txt > $(5)/ref.log 2>&1 && \
+	printf '%s\n' \
+		"input_paths:" \
+		"  - ['in/ref.v', 'in/ref.v.boxes']" \
+		"  - ['in/net.v', 'in/ref.v.boxes']" \
+		"verilog_design1_top: '$(1)'" \
+		"verilog_design2_top: '$(1)'" \
+		"liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(IHP_STD_SLOW) $(IHP_SRAM_SLOW)))]" \
+		"mode: replace" \
+		"golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(5)/in/findings.txt && echo dont_care || echo free)" \
+		"coarse_cells: true" \
+		"clock: ['clk']" \
+		"hints: ['in/stages']" \
+		"budget_wall_s: $(EQUIVALENCE_WALL_S)" \
+		"report_json: 'report.json'" \
+		"log_file: 'eq.log'" > $(5)/job.yaml && \
+	cd $(5) && { $(EQUIVALENCE) --config job.yaml > run.log 2>&1; code=$$?; \
+	case $$code in 0) echo equivalent;; 1) echo "not equivalent (exit 1)";; 2) echo "no answer (exit 2)";; \
+	*) echo "not run (exit $$code)";; esac > $(6); }
+comma := ,
+empty :=
+space := $(empty) $(empty)
