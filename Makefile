@@ -8,7 +8,7 @@ BUILD := build
 PYTHON ?= python3
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang elab test synth mutants accuracy coverage formal clean
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr gate-level mutants accuracy coverage formal clean
 
 all: lint test elab
 
@@ -92,7 +92,37 @@ TOP ?= ykp_top
 
 synth:
 	@mkdir -p $(BUILD)/synth/$(TOP)
-	$(call synth_run,$(TOP),$(RTL_LIST),syn/ykp_top.sdc,$(BUILD)/synth/$(TOP))
+	$(call synth_run,$(TOP),$(RTL_LIST),syn/ykp.sdc,$(BUILD)/synth/$(TOP))
+
+# pnr: each unit synthesized, placed and routed at the slow and fast corners and its routed netlist
+# proved equal to its RTL, one unit at a time; then the synthesized block through one top-level test and
+# a reset from unknown state; outside CI
+PNR_UNITS ?= ykp_host ykp_sched ykp_smem ykp_rootgen ykp_det ykp_rpt ykp_fft ykp_corr ykp_fe
+PNR_CORES ?= 4
+PNR := $(abspath $(BUILD)/pnr)
+
+pnr:
+	@$(layout_tools_check) || { echo "synthesis, layout or equivalence tool missing"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow scripts"; exit 1; }
+	@rm -f $(PNR_UNITS:%=$(PNR)/%/done)
+	-@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=$(PNR)/%/done)
+	-@$(MAKE) --no-print-directory gate-level
+	$(PYTHON) pnr/check.py $(PNR) $(PNR_UNITS)
+
+$(PNR)/%/done: SYNTH_THREADS = $(PNR_CORES)
+$(PNR)/%/done:
+	@rm -rf $(PNR)/$* && mkdir -p $(PNR)/$*/synth $(call pnr_results,$*,$(PNR)/$*)
+	@echo "synthesis of $*"
+	@$(call synth_unit,$*,$(RTL_LIST),syn/ykp.sdc,$(PNR)/$*/synth) > $(PNR)/$*/synth.txt
+	@cp $(PNR)/$*/synth/$*.v $(call pnr_results,$*,$(PNR)/$*)/1_2_yosys.v
+	@cp syn/ykp.sdc $(call pnr_results,$*,$(PNR)/$*)/1_2_yosys.sdc
+	@echo "layout of $* (log $(PNR)/$*/flow.log)"
+	@start=$$(date +%s); $(call pnr_flow,$*,$(PNR)/$*,$(PNR_CORES)) > $(PNR)/$*/flow.log 2>&1; \
+		echo "exit $$? seconds $$(( $$(date +%s) - start ))" > $(PNR)/$*/flow.txt
+	@echo "equivalence of $*"
+	@$(call equivalence_run,$*,$(abspath $(RTL_LIST)),$(call pnr_results,$*,$(PNR)/$*)/6_final.v,\
+		$(PNR)/$*/synth/stages,$(PNR)/$*/equivalence,$(PNR)/$*/equivalence.txt)
+	@touch $@
 
 clean:
 	rm -rf $(BUILD)
