@@ -79,6 +79,12 @@ equivalence_run = rm -rf $(5) && mkdir -p $(5)/in && \
 	cd $(5) && { $(EQUIVALENCE) --config job.yaml > run.log 2>&1; code=$$?; \
 	case $$code in 0) echo equivalent;; 1) echo "not equivalent (exit 1)";; 2) echo "no answer (exit 2)";; \
 	*) echo "not run (exit $$code)";; esac > $(6); }
+# gate_sim: sources, netlist, top, seed, extra words; the netlist with the kit's cell and SRAM models and
+# without specify blocks, every register starting unknown
+IHP_CELL_MODELS := $(IHP_LIB)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(IHP_LIB)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                   $(wildcard $(IHP_LIB)/sg13g2_sram/verilog/RM_IHPSG13_*.v)
+gate_sim = $(SIMULATOR) sim $(1) $(2) $(foreach m,$(IHP_CELL_MODELS),-v $(m)) --top $(3) --seed $(4) -nospecify $(5)
+
 comma := ,
 empty :=
 space := $(empty) $(empty)
