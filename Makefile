@@ -106,6 +106,7 @@ pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow scripts"; exit 1; }
 	@rm -f $(PNR_UNITS:%=$(PNR)/%/done)
 	-@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=$(PNR)/%/done)
+	-@$(MAKE) --no-print-directory synth TOP=ykp_top SYNTH_THREADS=$(PNR_CORES)
 	-@$(MAKE) --no-print-directory gate-level
 	$(PYTHON) pnr/check.py $(PNR) $(PNR_UNITS)
 
@@ -123,6 +124,25 @@ $(PNR)/%/done:
 	@$(call equivalence_run,$*,$(abspath $(RTL_LIST)),$(call pnr_results,$*,$(PNR)/$*)/6_final.v,\
 		$(PNR)/$*/synth/stages,$(PNR)/$*/equivalence,$(PNR)/$*/equivalence.txt)
 	@touch $@
+
+# gate-level: the synthesized block (make synth) through one top-level test, and out of reset from
+# unknown state with every handshake and interrupt output known
+GATE := $(PNR)/gate_level
+GATE_TEST ?= short_one_root
+GATE_NETLIST := $(BUILD)/synth/ykp_top/ykp_top.v
+
+gate-level:
+	@rm -rf $(GATE) && mkdir -p $(GATE)
+	@test -f $(GATE_NETLIST) || { echo "no netlist of the block, run make synth"; exit 1; }
+	@echo "gate-level $(GATE_TEST) (log $(GATE)/gate_level_test.log)"
+	@if $(PYTHON) dv/run_case.py $(GATE_TEST) --seed $(SEED) --tag _gate --sim-cmd \
+		"$(call gate_sim,-F dv/gate/gate_files.f,$(GATE_NETLIST),tb,$(SEED),)" > $(GATE)/gate_level_test.log 2>&1; \
+		then echo pass; else echo fail; fi > $(GATE)/gate_level_test.txt
+	@echo "gate-level reset from unknown state (log $(GATE)/reset_from_x.log)"
+	@if $(call gate_sim,dv/gate/ykp_gate_reset_tb.sv,$(GATE_NETLIST),ykp_gate_reset_tb,$(SEED),) \
+		> $(GATE)/reset_from_x.log 2>&1 && grep -q "^1 passed, 0 failed" $(GATE)/reset_from_x.log; \
+		then echo pass; else echo fail; fi > $(GATE)/reset_from_x.txt
+	@echo "gate-level test $$(cat $(GATE)/gate_level_test.txt), reset from unknown state $$(cat $(GATE)/reset_from_x.txt)"
 
 clean:
 	rm -rf $(BUILD)
