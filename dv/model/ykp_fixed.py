@@ -226,6 +226,17 @@ def fft_core(real, imag, log2m, shift):
     return out_re, out_im
 
 
+# core inputs read with the first sample of a frame, in the order the unit testbench passes them
+FFT_CORE_CONTROLS = ("shift",)
+
+
+def fft_block(real, imag, log2m):
+    """One frame through the core: bins in natural order, exponent, core inputs and saturation flag."""
+    shift = normalize_shift(block_peak(real, imag))
+    re, im = fft_core(real, imag, log2m, shift)
+    return {"re": re, "im": im, "exponent": log2m - shift, "controls": {"shift": shift}, "saturated": False}
+
+
 def fft_forward(real, imag, peak, log2m):
     """Stored spectrum of one antenna block: bins in natural order (unoccupied zero) and exponent."""
     shift = normalize_shift(peak)

@@ -11,35 +11,61 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import ykp_fixed as fixed  # noqa: E402
 
-# limits checked by the testbench against numpy: error energy and Parseval, relative to the frame energy.
-# Halving with ties away from zero at every stage adds a small magnitude bias, so the stored energy
-# exceeds the exact one by up to about 2 % on noise and 6 % on a full-scale impulse.
+# Limits against numpy, relative to the exact energy M·E·4^-e of the frame. The error limit is the
+# signal-to-rounding ratio that every frame must reach. Parseval: the stored energy times 4^e over M·E
+# lies within 1 +- PARSEVAL_TOLERANCE plus twice the amplitude ratio of the rounding error allowed, so a
+# frame that uses few output bits is judged by its rounding. A saturated frame only has to stay below the
+# exact energy (clipping removes energy) and within SATURATED_LOSS_DB of it.
 ERROR_LIMIT_DB = -25.0
-PARSEVAL_LIMIT = {"impulse": 0.08}
-PARSEVAL_LIMIT_DEFAULT = 0.025
+PARSEVAL_TOLERANCE = 0.005
+SATURATED_LOSS_DB = 10.0
+WEAK_DB = -30.0
 
 
 def saturate(values):
     return np.clip(np.round(values), -32768, 32767).astype(np.int64)
 
 
+def tone(rng, m, amplitude, frequency=None):
+    n = np.arange(m)
+    if frequency is None:
+        frequency = int(rng.integers(0, m))
+    angle = 2 * np.pi * frequency * n / m + rng.random() * 2 * np.pi
+    return amplitude * np.cos(angle), amplitude * np.sin(angle)
+
+
 def frame_kinds(rng, m):
     kinds = []
+
+    # noise-like blocks over the input range
     for amplitude in (1.0, 3.0, 40.0, 700.0, 5000.0, 9000.0, 30000.0):
         scale = amplitude / 3.5
         kinds.append(("noise", saturate(rng.standard_normal(m) * scale), saturate(rng.standard_normal(m) * scale)))
-    n = np.arange(m)
-    for _ in range(2):
-        tone = int(rng.integers(0, m))
-        amplitude = float(rng.choice([1000.0, 16000.0, 32767.0]))
-        angle = 2 * np.pi * tone * n / m + rng.random() * 2 * np.pi
-        kinds.append(("tone", saturate(amplitude * np.cos(angle)), saturate(amplitude * np.sin(angle))))
+
+    # a strong component with one 30 dB weaker, tones on bins and off bins, and noise with a weak tone
+    for strong in (2000.0, 20000.0):
+        strong_re, strong_im = tone(rng, m, strong)
+        weak_re, weak_im = tone(rng, m, strong * 10 ** (WEAK_DB / 20), int(rng.integers(0, m)) + 0.37)
+        kinds.append(("two_tones", saturate(strong_re + weak_re), saturate(strong_im + weak_im)))
+    noise_scale = 6000.0 / np.sqrt(2.0)
+    weak_re, weak_im = tone(rng, m, 6000.0 * 10 ** (WEAK_DB / 20) * np.sqrt(m / 8.0))
+    kinds.append(("noise_tone", saturate(rng.standard_normal(m) * noise_scale + weak_re),
+                  saturate(rng.standard_normal(m) * noise_scale + weak_im)))
+
+    # full-scale impulse and tone
     impulse_re = np.zeros(m, dtype=np.int64)
     impulse_im = np.zeros(m, dtype=np.int64)
     position = int(rng.integers(0, m))
     impulse_re[position] = -32768
     impulse_im[position] = 32767
     kinds.append(("impulse", impulse_re, impulse_im))
+    full_re, full_im = tone(rng, m, 32767.0)
+    kinds.append(("tone", saturate(full_re), saturate(full_im)))
+    small_re, small_im = tone(rng, m, 1000.0)
+    kinds.append(("tone", saturate(small_re), saturate(small_im)))
+
+    # corners
+    n = np.arange(m)
     kinds.append(("corner", np.full(m, -32768, dtype=np.int64), np.full(m, -32768, dtype=np.int64)))
     kinds.append(("corner", np.full(m, 32767, dtype=np.int64), np.full(m, -32768, dtype=np.int64)))
     alternating = np.where(n % 2 == 0, 32767, -32768).astype(np.int64)
@@ -47,6 +73,15 @@ def frame_kinds(rng, m):
     kinds.append(("zero", np.zeros(m, dtype=np.int64), np.zeros(m, dtype=np.int64)))
     kinds.append(("uniform", rng.integers(-32768, 32768, m), rng.integers(-32768, 32768, m)))
     return kinds
+
+
+def parseval_limits(error_db, saturated):
+    """Bounds on stored energy times 4^e over M·E."""
+    if saturated:
+        return 10 ** (-SATURATED_LOSS_DB / 10), 1.0 + PARSEVAL_TOLERANCE
+    # |sqrt(stored) - sqrt(exact)| is at most the rms of the error, which may reach the limit
+    amplitude = 10 ** (ERROR_LIMIT_DB / 20)
+    return (1.0 - amplitude) ** 2 - PARSEVAL_TOLERANCE, (1.0 + amplitude) ** 2 + PARSEVAL_TOLERANCE
 
 
 def main(argv=None):
@@ -68,23 +103,28 @@ def main(argv=None):
     expected_lines = []
     for kind, log2m, real, imag in frames:
         m = 1 << log2m
-        peak = fixed.block_peak(real, imag)
-        shift = fixed.normalize_shift(peak)
-        out_re, out_im = fixed.fft_core(real, imag, log2m, shift)
-        exponent = log2m - shift
+        block = fixed.fft_block(real, imag, log2m)
+        out_re, out_im, exponent = block["re"], block["im"], block["exponent"]
         reference = np.fft.fft(real + 1j * imag) * 2.0 ** (-exponent)
-        energy = float(np.sum(np.abs(reference) ** 2))
-        error = float(np.sum(np.abs(out_re + 1j * out_im - reference) ** 2))
-        stored = float(np.sum(out_re.astype(float) ** 2 + out_im.astype(float) ** 2))
-        if energy > 0:
-            limit = PARSEVAL_LIMIT.get(kind, PARSEVAL_LIMIT_DEFAULT)
-            if 10 * np.log10(max(error, 1e-30) / energy) > ERROR_LIMIT_DB or abs(stored - energy) > limit * energy:
-                print(f"model misses the numpy limits on a {kind} frame", file=sys.stderr)
+        input_energy = float(np.sum(real.astype(float) ** 2 + imag.astype(float) ** 2))
+        exact = float(np.sum(np.abs(reference) ** 2))
+        low, high = parseval_limits(ERROR_LIMIT_DB, block["saturated"])
+        if exact > 0:
+            error = float(np.sum(np.abs(out_re + 1j * out_im - reference) ** 2))
+            stored = float(np.sum(out_re.astype(float) ** 2 + out_im.astype(float) ** 2))
+            ratio = stored / exact
+            if not block["saturated"] and 10 * np.log10(max(error, 1e-30) / exact) > ERROR_LIMIT_DB:
+                print(f"model misses the error limit on a {kind} frame", file=sys.stderr)
+                return 1
+            if not low <= ratio <= high:
+                print(f"model misses the Parseval limits on a {kind} frame ({ratio:.4f})", file=sys.stderr)
                 return 1
         assert np.all(np.abs(out_re) < 32768) and np.all(np.abs(out_im) < 32768)
         gap = 0 if rng.random() < 0.5 else int(rng.integers(1, 300))
-        limit = PARSEVAL_LIMIT.get(kind, PARSEVAL_LIMIT_DEFAULT)
-        frame_lines.append(f"{1 if log2m == 8 else 0} {shift} {exponent} {gap} {energy:.6f} {limit} {ERROR_LIMIT_DB}")
+        error_limit = 0.0 if block["saturated"] else ERROR_LIMIT_DB
+        controls = " ".join(str(block["controls"][name]) for name in fixed.FFT_CORE_CONTROLS)
+        frame_lines.append(f"{kind} {1 if log2m == 8 else 0} {controls} {exponent} {int(block['saturated'])} {gap} "
+                           f"{input_energy:.1f} {low:.6f} {high:.6f} {error_limit}")
         for value_re, value_im in zip(real, imag):
             frame_lines.append(f"{((int(value_im) & 0xFFFF) << 16) | (int(value_re) & 0xFFFF):08x}")
         positions = np.arange(m)

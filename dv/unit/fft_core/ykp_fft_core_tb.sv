@@ -43,12 +43,15 @@ module ykp_fft_core_tb;
 
   // vectors
   int unsigned frame_count;
+  string frame_kind[MaxFrames];
   bit frame_short[MaxFrames];
   int frame_shift[MaxFrames];
   int frame_exponent[MaxFrames];
+  bit frame_saturated[MaxFrames];
   int unsigned frame_gap[MaxFrames];
-  real frame_energy[MaxFrames];
-  real frame_parseval[MaxFrames];
+  real frame_input_energy[MaxFrames];
+  real frame_low[MaxFrames];
+  real frame_high[MaxFrames];
   real frame_error_db[MaxFrames];
   int unsigned frame_base[MaxFrames];
   logic [31:0] in_words[MaxPoints];
@@ -86,19 +89,24 @@ module ykp_fft_core_tb;
     base = 0;
     for (int f = 0; f < frame_count; f++) begin
       int unsigned short_flag;
+      int unsigned saturated_flag;
       code = $fscanf(
           fd,
-          "%d %d %d %d %f %f %f",
+          "%s %d %d %d %d %d %f %f %f %f",
+          frame_kind[f],
           short_flag,
           frame_shift[f],
           frame_exponent[f],
+          saturated_flag,
           frame_gap[f],
-          frame_energy[f],
-          frame_parseval[f],
+          frame_input_energy[f],
+          frame_low[f],
+          frame_high[f],
           frame_error_db[f]
       );
-      if (code != 7) $fatal(1, "bad frame header %0d", f);
+      if (code != 10) $fatal(1, "bad frame header %0d", f);
       frame_short[f] = short_flag != 0;
+      frame_saturated[f] = saturated_flag != 0;
       frame_base[f]  = base;
       for (int unsigned p = 0; p < points_of(f); p++) begin
         code = $fscanf(fd, "%h", in_words[base+p]);
@@ -129,20 +137,27 @@ module ykp_fft_core_tb;
   real energy;
   real error;
 
+  // Parseval within the block exponent: stored energy times 4^e against M times the input energy
   task automatic finish_frame();
-    real parseval;
+    real exact;
+    real ratio;
     real error_db;
     bit  ok;
     ok = mismatches == 0;
-    if (frame_energy[cur_frame] > 0.0) begin
-      parseval = (energy - frame_energy[cur_frame]) / frame_energy[cur_frame];
-      if (parseval < 0.0) parseval = -parseval;
-      error_db = 10.0 * $log10((error + 1.0e-30) / frame_energy[cur_frame]);
-      if (parseval > frame_parseval[cur_frame] || error_db > frame_error_db[cur_frame]) begin
+    exact = real'(points_of(cur_frame)) * frame_input_energy[cur_frame] *
+        (2.0 ** (-2.0 * real'(frame_exponent[cur_frame])));
+    if (exact > 0.0) begin
+      ratio = energy / exact;
+      error_db = 10.0 * $log10((error + 1.0e-30) / exact);
+      $display("frame %0d %s M=%0d e=%0d%s: signal-to-rounding %.1f dB, energy x 4^e / (M E) %.5f",
+               cur_frame, frame_kind[cur_frame], points_of(cur_frame), frame_exponent[cur_frame],
+               frame_saturated[cur_frame] ? " saturated" : "", -error_db, ratio);
+      if (ratio < frame_low[cur_frame] || ratio > frame_high[cur_frame] ||
+          error_db > frame_error_db[cur_frame]) begin
         ok = 1'b0;
         if (printed < 20) begin
-          $error("frame %0d: energy off by %f, error %f dB against numpy", cur_frame, parseval,
-                 error_db);
+          $error("frame %0d: energy ratio %f outside %f to %f, error %f dB against numpy",
+                 cur_frame, ratio, frame_low[cur_frame], frame_high[cur_frame], error_db);
           printed++;
         end
       end
