@@ -9,7 +9,8 @@ testbench with CMD (the simulator command as dv/run_case.py takes it; {seed} in 
 batch seed) and its written records are read back from the log. The records are then held against the
 floating-point model: the false-alarm rate per window of the noise-only occasions, the share of occasions
 whose detected set equals the model's, and the peak power and timing advance of every common detection.
-The testbench also compares every record with the fixed-point model.
+The testbench also compares every record with the fixed-point model. The error budget of the models
+(the peak power after each stage of the fixed-point chain) is printed for the signal occasions.
 """
 
 import argparse
@@ -184,12 +185,16 @@ def run_batch(job):
                 summaries[0]["roots"] == len(desc["roots"])
             ues = [(ue["root_pos"], ue["v"], round(ue["delay"], 1), round(ue["snr_db"][0], 1), len(ue["taps"]))
                    for ue in cell["ues"] if cell["descriptors"][ue["desc"]] is desc]
+            budget = None
+            if entry["kind"] == "signal" and reference is not None:
+                hits = drawing.budget_occasion(streams, cell["cell"], desc, cell["regs"])
+                budget = None if hits is None else drawing.budget_differences(hits)
             result["occasions"].append({
                 "kind": entry["kind"], "number": entry["number"], "cell": cell["cell"],
                 "subframe": desc["start_subframe"], "ncs": desc["ncs"], "ratio": desc["ratio"],
                 "repetitions": desc["repetitions"], "roots": list(desc["roots"]), "ues": ues,
                 "windows": tracked_windows(desc), "block": sorted(found), "model": sorted(expected),
-                "captured": reference is not None, "complete": complete, "pairs": pairs})
+                "captured": reference is not None, "complete": complete, "pairs": pairs, "budget": budget})
     # the lane files take about 300 MB a batch
     if not keep:
         for folder in [outdir] + [os.path.join(outdir, f"cell{cell}") for cell in range(common.NUM_CELLS)]:
@@ -380,6 +385,12 @@ def main(argv=None):
            worst_power <= POWER_TARGET_DB, "within 0.2 dB")
     figure(checks, "largest timing advance difference", f"{worst_advance:.3f} points over {advances.size} detections",
            worst_advance <= TA_TARGET, "within one sample")
+
+    # error budget of the models over the signal occasions
+    budget = [occasion["budget"] for occasion in signal if occasion["budget"] is not None]
+    print("\n".join(drawing.budget_table(budget)))
+    figure(checks, "occasions in the error budget", f"{len(budget)} of {len(signal)} run", len(budget) == len(signal),
+           "all")
 
     print(f"run time {time.time() - started:.0f} s")
     print(f"{checks[0]} passed, {checks[1]} failed")

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Fixed-point model against the floating-point model over generated occasions.
 
-python3 dv/model/ykp_accuracy.py [--occasions N] [--noise-only N] [--seed S]
+python3 dv/model/ykp_accuracy.py [--occasions N] [--noise-only N] [--seed S] [--budget]
 
 Prints every occasion whose detected set differs, then the match rate, the largest power and
-timing-advance differences and the false-alarm rate per window of the noise-only occasions."""
+timing-advance differences and the false-alarm rate per window of the noise-only occasions. With
+--budget it also prints the peak-power error against the floating-point model after each stage."""
 
 import argparse
 import os
@@ -74,8 +75,9 @@ def load(case):
     return common.normalize_case(case)
 
 
-def compare(case):
-    streams, _ = gen.build_streams(case)
+def compare(case, streams=None):
+    if streams is None:
+        streams, _ = gen.build_streams(case)
     cell = case["cells"][0]
     desc = cell["descriptors"][0]
     trace = []
@@ -93,6 +95,121 @@ def compare(case):
     for hit in floating.run_occasion(streams, 0, dict(desc, regs=cell["regs"])) or []:
         float_hits[hit["preamble"]] = (hit["power"], hit["ta"])
     return fixed_hits, float_hits, windows
+
+
+# error budget: the fixed-point chain up to a stage, the floating-point method after it
+
+BUDGET_STAGES = ["front end", "forward FFT", "root and IFFT", "alignment and combining", "detector"]
+
+
+def stored_blocks(streams, cell, desc):
+    """Captured 16-bit samples and block peak per repetition and antenna, or None if not captured."""
+    blocks = [[None] * common.NUM_ANTENNAS for _ in range(desc["repetitions"])]
+    for antenna in range(common.NUM_ANTENNAS):
+        start = common.capture_start(streams, cell, antenna, dict(desc, sample_offset=0, cp_length=0))
+        if start is None:
+            return None
+        real, imag, _, _ = streams[(cell, antenna)]
+        captured = fixed.front_end_capture(real, imag, start, desc)
+        if captured is None:
+            return None
+        for rep, block in enumerate(captured):
+            blocks[rep][antenna] = block
+    return blocks
+
+
+def float_hits(pdp, nzc, ncs, position, shifts, regs, scale=1.0):
+    _, found = floating.detect_root(pdp * scale, nzc, ncs, position, regs)
+    return {position * shifts + v: power for v, _, power, _ in found}
+
+
+def budget_occasion(streams, cell, desc, regs):
+    """Detections {preamble: power} of the floating-point model and after each stage of the budget."""
+    blocks = stored_blocks(streams, cell, desc)
+    reference = floating.occasion_spectra(streams, cell, desc)
+    if blocks is None or reference is None:
+        return None
+    log2m = desc["fft_log2"]
+    m = 1 << log2m
+    nzc = 839 if log2m == 10 else 139
+    ncs = desc["ncs"]
+    shifts = common.shifts_per_root(nzc, ncs)
+    bins = common.subcarrier_bins(nzc, m)
+    reps = desc["repetitions"]
+    k_scale = fixed.ifft_scale(log2m)
+
+    captured = np.zeros((reps, common.NUM_ANTENNAS, nzc), dtype=np.complex128)
+    transformed = np.zeros_like(captured)
+    spectra = [[None] * common.NUM_ANTENNAS for _ in range(reps)]
+    exponents = [[0] * common.NUM_ANTENNAS for _ in range(reps)]
+    for rep in range(reps):
+        for antenna in range(common.NUM_ANTENNAS):
+            real, imag, peak = blocks[rep][antenna]
+            captured[rep, antenna] = np.fft.fft(real + 1j * imag)[bins]
+            s_re, s_im, exponent = fixed.fft_forward(real, imag, peak, log2m)
+            spectra[rep][antenna] = (s_re, s_im)
+            exponents[rep][antenna] = exponent
+            transformed[rep, antenna] = (s_re[bins] + 1j * s_im[bins]) * 2.0 ** exponent
+
+    hits = {"model": {}}
+    for stage in BUDGET_STAGES:
+        hits[stage] = {}
+    roots = desc["roots"][:desc.get("root_count", len(desc["roots"]))]
+    for position, root in enumerate(roots):
+        hits["model"].update(float_hits(floating.root_pdp(reference, root, nzc, m), nzc, ncs, position, shifts, regs))
+        hits["front end"].update(float_hits(floating.root_pdp(captured, root, nzc, m), nzc, ncs, position, shifts,
+                                            regs))
+        hits["forward FFT"].update(float_hits(floating.root_pdp(transformed, root, nzc, m), nzc, ncs, position,
+                                              shifts, regs))
+
+        # each item at its own exponent, summed in floating point
+        g_re, g_im = fixed.root_bins(root, nzc, m)
+        pdp = np.zeros(m)
+        for rep in range(reps):
+            for antenna in range(common.NUM_ANTENNAS):
+                s_re, s_im = spectra[rep][antenna]
+                p_re, p_im = fixed.conj_multiply(s_re, s_im, g_re, g_im)
+                z_re, z_im, _ = fixed.ifft2(p_re, p_im, log2m)
+                power = z_re.astype(np.float64) ** 2 + z_im.astype(np.float64) ** 2
+                pdp += power * 4.0 ** (exponents[rep][antenna] + k_scale)
+        hits["root and IFFT"].update(float_hits(pdp, nzc, ncs, position, shifts, regs))
+
+        combined, total, e_max = fixed.correlate_root(spectra, exponents, root, log2m)
+        scale = 4.0 ** (e_max + k_scale)
+        hits["alignment and combining"].update(float_hits(combined.astype(np.float64), nzc, ncs, position, shifts,
+                                                          regs, scale))
+        _, found = fixed.detect_root(combined, total, e_max, position, nzc, ncs, regs)
+        hits["detector"].update({hit["preamble"]: hit["peak"] * scale for hit in found})
+    return hits
+
+
+def budget_differences(hits):
+    """Per stage: power differences in dB of the detections common with the model, and whether the sets match."""
+    out = {}
+    for stage in BUDGET_STAGES:
+        common_set = set(hits[stage]) & set(hits["model"])
+        diffs = [10.0 * np.log10(hits[stage][p] / hits["model"][p]) for p in sorted(common_set)
+                 if hits[stage][p] > 0 and hits["model"][p] > 0]
+        out[stage] = {"diffs": diffs, "match": set(hits[stage]) == set(hits["model"])}
+    return out
+
+
+def budget_table(per_occasion):
+    """Lines of the error budget over a list of budget_differences results."""
+    lines = [f"error budget over {len(per_occasion)} occasions: peak power against the floating-point model, "
+             "fixed-point chain up to the stage and floating point after it",
+             f"  {'stage':<26}{'detections':>11}{'mean dB':>9}{'rms dB':>8}{'p99 abs':>9}{'max abs':>9}"
+             f"{'> 0.2 dB':>9}{'set equal':>11}"]
+    for stage in BUDGET_STAGES:
+        diffs = np.array([d for entry in per_occasion for d in entry[stage]["diffs"]])
+        equal = sum(entry[stage]["match"] for entry in per_occasion)
+        if diffs.size:
+            lines.append(f"  {stage:<26}{diffs.size:>11}{diffs.mean():>+9.3f}{np.sqrt(np.mean(diffs ** 2)):>8.3f}"
+                         f"{np.percentile(np.abs(diffs), 99):>9.3f}{np.abs(diffs).max():>9.3f}"
+                         f"{int(np.sum(np.abs(diffs) > POWER_TARGET_DB)):>9}{equal:>11}")
+        else:
+            lines.append(f"  {stage:<26}{0:>11}{'-':>9}{'-':>8}{'-':>9}{'-':>9}{'-':>9}{equal:>11}")
+    return lines
 
 
 def delay_sweep(rng, steps):
@@ -135,6 +252,7 @@ def main(argv=None):
     parser.add_argument("--occasions", type=int, default=200)
     parser.add_argument("--noise-only", type=int, default=60)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--budget", action="store_true", help="also print the error budget per stage")
     parser.add_argument("--delay-sweep", type=int, default=0, metavar="STEPS",
                         help="only sweep a fractional delay from 0 to 10 samples in STEPS steps")
     args = parser.parse_args(argv)
@@ -146,9 +264,16 @@ def main(argv=None):
     worst_power = 0.0
     worst_ta = 0.0
     power_diffs = []
+    budget = []
     for index in range(args.occasions):
         case = load(random_occasion(rng, False))
-        fixed_hits, float_hits, _ = compare(case)
+        streams, _ = gen.build_streams(case)
+        fixed_hits, float_hits, _ = compare(case, streams)
+        if args.budget:
+            cell = case["cells"][0]
+            hits = budget_occasion(streams, 0, cell["descriptors"][0], cell["regs"])
+            if hits is not None:
+                budget.append(budget_differences(hits))
         if set(fixed_hits) == set(float_hits):
             matched += 1
         else:
@@ -182,6 +307,8 @@ def main(argv=None):
               f"1st to 99th percentile {np.percentile(diffs, 1):.3f} to {np.percentile(diffs, 99):.3f} dB, "
               f"{np.sum(np.abs(diffs) > POWER_TARGET_DB)} beyond 0.2 dB")
     print(f"false alarms {false_alarms} in {windows} noise-only windows ({100 * alarm_rate:.4f} %, target 0.1 %)")
+    if args.budget:
+        print("\n".join(budget_table(budget)))
     ok = rate >= MATCH_TARGET and worst_power <= POWER_TARGET_DB and worst_ta <= TA_TARGET
     ok = ok and alarm_rate <= FALSE_ALARM_TARGET
     return 0 if ok else 1
