@@ -11,8 +11,15 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import ykp_common as common  # noqa: E402
 
-# points by which every window starts ahead of its shift position
+# reset value of the window guard, in points
 WINDOW_GUARD = 2
+ENVELOPE = {}
+
+
+def envelope(nzc, m):
+    if (nzc, m) not in ENVELOPE:
+        ENVELOPE[(nzc, m)] = common.sidelobe_envelope(nzc, m)
+    return ENVELOPE[(nzc, m)]
 
 
 def occasion_spectra(streams, cell, desc):
@@ -87,18 +94,20 @@ def interpolate(left, centre, right):
 def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
     """Window detections of one root: noise and a list of (v, peak index, peak power, offset in points).
 
-    Every window starts WINDOW_GUARD points ahead of its shift position, so the search runs on the rotated
-    profile and the offset drops the guard again. thresh_b is in the units of pdp; the register THRESH_B
-    is in fixed-point PDP units, so it is not used."""
+    Every window starts G points (the GUARD register) ahead of its shift position, so the search runs on the
+    rotated profile and the offset drops the guard again. A weaker window peak is a sidelobe when it lies
+    below SIDELOBE times the exact envelope L(d) times a stronger neighbour window peak. thresh_b is in the
+    units of pdp; the register THRESH_B is in fixed-point PDP units, so it is not used."""
     m = pdp.size
+    guard = regs.get("GUARD", WINDOW_GUARD)
     noise = noise_estimate(pdp, regs["PRE_THRESH"] / 256.0)
     threshold_a = noise * regs["THRESH_A"] / 256.0
     sidelobe = regs["SIDELOBE"] / 256.0
     if pdp.max() < threshold_a:
         return noise, []
-    shifts, spans, length = window_geometry(nzc, m, ncs, root_pos)
+    shifts, spans, _ = window_geometry(nzc, m, ncs, root_pos)
     starts = [start for start, _ in spans]
-    rotated = np.roll(pdp, WINDOW_GUARD)
+    rotated = np.roll(pdp, guard)
     peaks = []
     for v, (start, end) in enumerate(spans):
         index = np.arange(int(np.ceil(start)), int(np.ceil(end)))
@@ -110,18 +119,19 @@ def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
         if power < threshold_a or power < thresh_b:
             continue
         phantom = False
-        if ncs != 0:
+        if sidelobe > 0 and len(peaks) > 1:
+            limits = envelope(nzc, m)
             for other in {(v - 1) % len(peaks), (v + 1) % len(peaks)}:
                 _, other_best, other_power = peaks[other]
                 distance = abs(best - other_best)
                 distance = min(distance, m - distance)
-                if other_power > power and other_power > sidelobe * power and distance <= length:
+                if other_power > power and power < sidelobe * limits[distance] * other_power:
                     phantom = True
         if phantom:
             continue
         delta = interpolate(rotated[(best - 1) % m], rotated[best], rotated[(best + 1) % m])
-        offset = max(best - starts[v] + delta - WINDOW_GUARD, 0.0)
-        detections.append((v, (best - WINDOW_GUARD) % m, power, offset))
+        offset = max(best - starts[v] + delta - guard, 0.0)
+        detections.append((v, (best - guard) % m, power, offset))
     return noise, detections
 
 
