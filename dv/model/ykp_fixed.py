@@ -139,21 +139,55 @@ def front_end_capture(stream_real, stream_imag, start, desc):
 
 # forward fft
 
+SAMPLE_MIN = -(1 << 15)
+SAMPLE_MAX = (1 << 15) - 1
+
+
 def fft_twiddle(q):
     angle = 2.0 * np.pi * q / 1024.0
     return (common.round_half_away(32768.0 * np.cos(angle)).astype(np.int64),
             common.round_half_away(-32768.0 * np.sin(angle)).astype(np.int64))
 
 
+def shift_round_even(values, shift):
+    """Division by 2^s rounded to nearest, ties to even."""
+    values = np.asarray(values, dtype=np.int64)
+    floor = values >> shift
+    rest = values & ((1 << shift) - 1)
+    half = 1 << (shift - 1)
+    return floor + ((rest > half) | ((rest == half) & ((floor & 1) == 1)))
+
+
+def block_energy(real, imag):
+    real = np.asarray(real, dtype=np.int64)
+    imag = np.asarray(imag, dtype=np.int64)
+    return int(np.sum(real * real + imag * imag))
+
+
+def energy_length(real, imag):
+    return block_energy(real, imag).bit_length()
+
+
 def normalize_shift(peak):
-    length = int(peak).bit_length()
-    return 14 - length
+    return 13 - int(peak).bit_length()
+
+
+def halving_count(energy_len, shift, log2m):
+    excess = energy_len + 2 * shift - 22
+    if excess < 0:
+        return 0
+    return min(log2m, excess >> 1)
+
+
+def halving_stages(halvings, log2m):
+    """Flags of stages 1 to L in pipeline order."""
+    return [(i * halvings) // log2m > ((i - 1) * halvings) // log2m for i in range(1, log2m + 1)]
 
 
 def normalize(values, shift):
     if shift >= 0:
         return values << shift
-    return shift_round_away(values, 1)
+    return shift_round_even(values, -shift)
 
 
 def bit_reverse(values, bits):
@@ -164,11 +198,33 @@ def bit_reverse(values, bits):
     return result
 
 
-def fft_core(real, imag, log2m, shift):
-    """Radix-2^2 decimation in frequency with halving butterflies; returns bins in natural order."""
+class Saturation:
+    def __init__(self):
+        self.hit = False
+
+    def clamp(self, values):
+        if np.any(values < SAMPLE_MIN) or np.any(values > SAMPLE_MAX):
+            self.hit = True
+        return np.clip(values, SAMPLE_MIN, SAMPLE_MAX)
+
+
+def fft_core(real, imag, log2m, shift, halvings):
+    """Radix-2^2 decimation in frequency with the block's halving stages.
+
+    Returns bins in natural order and whether any butterfly or twiddle output saturated."""
     m = 1 << log2m
+    halving = halving_stages(halvings, log2m)
+    saturation = Saturation()
     re = normalize(np.asarray(real, dtype=np.int64), shift)
     im = normalize(np.asarray(imag, dtype=np.int64), shift)
+    stage = 0
+
+    def butterfly(a_re, a_im, b_re, b_im, halve):
+        out = [a_re + b_re, a_im + b_im, a_re - b_re, a_im - b_im]
+        if halve:
+            out = [shift_round_even(value, 1) for value in out]
+        return [saturation.clamp(value) for value in out]
+
     span = m
     while span >= 4:
         re = re.reshape(-1, span).copy()
@@ -176,43 +232,45 @@ def fft_core(real, imag, log2m, shift):
         half = span // 2
         quarter = span // 4
 
-        # first butterfly
-        a_re, b_re = re[:, :half].copy(), re[:, half:].copy()
-        a_im, b_im = im[:, :half].copy(), im[:, half:].copy()
-        re[:, :half] = halve_away(a_re + b_re)
-        im[:, :half] = halve_away(a_im + b_im)
-        re[:, half:] = halve_away(a_re - b_re)
-        im[:, half:] = halve_away(a_im - b_im)
+        # first stage of the pair
+        sum_re, sum_im, diff_re, diff_im = butterfly(re[:, :half], im[:, :half], re[:, half:], im[:, half:],
+                                                     halving[stage])
+        re = np.concatenate([sum_re, diff_re], axis=1)
+        im = np.concatenate([sum_im, diff_im], axis=1)
+        stage += 1
 
-        # -j on the last quarter
+        # -j on the last quarter, exact
         last_re = re[:, 3 * quarter:].copy()
         last_im = im[:, 3 * quarter:].copy()
         re[:, 3 * quarter:] = last_im
         im[:, 3 * quarter:] = -last_re
 
-        # second butterfly within each half
+        # second stage within each half
+        parts_re = []
+        parts_im = []
         for offset in (0, half):
-            a_re = re[:, offset:offset + quarter].copy()
-            b_re = re[:, offset + quarter:offset + half].copy()
-            a_im = im[:, offset:offset + quarter].copy()
-            b_im = im[:, offset + quarter:offset + half].copy()
-            re[:, offset:offset + quarter] = halve_away(a_re + b_re)
-            im[:, offset:offset + quarter] = halve_away(a_im + b_im)
-            re[:, offset + quarter:offset + half] = halve_away(a_re - b_re)
-            im[:, offset + quarter:offset + half] = halve_away(a_im - b_im)
+            sum_re, sum_im, diff_re, diff_im = butterfly(
+                re[:, offset:offset + quarter], im[:, offset:offset + quarter],
+                re[:, offset + quarter:offset + half], im[:, offset + quarter:offset + half], halving[stage])
+            parts_re += [sum_re, diff_re]
+            parts_im += [sum_im, diff_im]
+        re = np.concatenate(parts_re, axis=1)
+        im = np.concatenate(parts_im, axis=1)
+        stage += 1
 
         # twiddles of the pair
-        position = np.arange(span)
-        k1 = (position >> (span.bit_length() - 2)) & 1
-        k2 = (position >> (span.bit_length() - 3)) & 1
-        n = position % quarter
-        q = n * (k1 + 2 * k2) * (1024 // span)
-        w_re, w_im = fft_twiddle(q)
-        apply = q != 0
-        prod_re = re * w_re - im * w_im
-        prod_im = re * w_im + im * w_re
-        re = np.where(apply, shift_round_away(prod_re, 15), re)
-        im = np.where(apply, shift_round_away(prod_im, 15), im)
+        if span > 4:
+            position = np.arange(span)
+            k1 = (position >> (span.bit_length() - 2)) & 1
+            k2 = (position >> (span.bit_length() - 3)) & 1
+            n = position % quarter
+            q = n * (k1 + 2 * k2) * (1024 // span)
+            w_re, w_im = fft_twiddle(q)
+            apply = np.broadcast_to(q != 0, re.shape)
+            prod_re = shift_round_even(re * w_re - im * w_im, 15)
+            prod_im = shift_round_even(re * w_im + im * w_re, 15)
+            re = np.where(apply, saturation.clamp(np.where(apply, prod_re, 0)), re)
+            im = np.where(apply, saturation.clamp(np.where(apply, prod_im, 0)), im)
 
         re = re.reshape(-1)
         im = im.reshape(-1)
@@ -223,29 +281,34 @@ def fft_core(real, imag, log2m, shift):
     out_im = np.zeros(m, dtype=np.int64)
     out_re[bins] = re
     out_im[bins] = im
-    return out_re, out_im
+    return out_re, out_im, saturation.hit
 
 
 # core inputs read with the first sample of a frame, in the order the unit testbench passes them
-FFT_CORE_CONTROLS = ("shift",)
+FFT_CORE_CONTROLS = ("shift", "halvings")
 
 
-def fft_block(real, imag, log2m):
-    """One frame through the core: bins in natural order, exponent, core inputs and saturation flag."""
-    shift = normalize_shift(block_peak(real, imag))
-    re, im = fft_core(real, imag, log2m, shift)
-    return {"re": re, "im": im, "exponent": log2m - shift, "controls": {"shift": shift}, "saturated": False}
-
-
-def fft_forward(real, imag, peak, log2m):
-    """Stored spectrum of one antenna block: bins in natural order (unoccupied zero) and exponent."""
+def fft_block(real, imag, log2m, peak=None, energy_len=None):
+    """One antenna block through the core: bins in natural order, exponent, core inputs, saturation."""
+    if peak is None:
+        peak = block_peak(real, imag)
+    if energy_len is None:
+        energy_len = energy_length(real, imag)
     shift = normalize_shift(peak)
-    re, im = fft_core(real, imag, log2m, shift)
+    halvings = halving_count(energy_len, shift, log2m)
+    re, im, saturated = fft_core(real, imag, log2m, shift, halvings)
+    return {"re": re, "im": im, "exponent": halvings - shift, "saturated": saturated,
+            "controls": {"shift": shift, "halvings": halvings}}
+
+
+def fft_forward(real, imag, peak, log2m, energy_len=None):
+    """Stored spectrum of one antenna block: bins in natural order (unoccupied zero) and exponent."""
+    block = fft_block(real, imag, log2m, peak, energy_len)
     m = 1 << log2m
     nzc = 839 if log2m == 10 else 139
     keep = np.zeros(m, dtype=bool)
     keep[common.subcarrier_bins(nzc, m)] = True
-    return np.where(keep, re, 0), np.where(keep, im, 0), log2m - shift
+    return np.where(keep, block["re"], 0), np.where(keep, block["im"], 0), block["exponent"]
 
 
 # correlator
@@ -390,8 +453,23 @@ def correlate_root(spectra, exponents, root, log2m):
 
 # detector
 
-# points by which every window starts ahead of its shift position
+# reset value of the window guard, in points
 WINDOW_GUARD = 2
+SIDELOBE_ONE = 1 << 20
+TOLERANCE_MAX = (1 << 16) - 1
+
+
+def sidelobe_table(nzc, m):
+    """E(d), the sidelobe envelope as unsigned 0.20 integers, d = 0 to M/2."""
+    envelope = common.sidelobe_envelope(nzc, m)
+    return [min(SIDELOBE_ONE - 1, int(np.floor(SIDELOBE_ONE * value + 0.5))) for value in envelope]
+
+
+SIDELOBE_TABLE = {(839, 1024): sidelobe_table(839, 1024), (139, 256): sidelobe_table(139, 256)}
+
+
+def sidelobe_tolerance(sidelobe):
+    return min(TOLERANCE_MAX, SIDELOBE_ONE // sidelobe)
 
 
 def window_constant(nzc, m):
@@ -456,8 +534,9 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
     """Noise and detections (preamble v index, point, peak, timing advance in sixteenths) of one root.
 
     The windows, peaks, neighbours and timing advance work on the rotated profile, whose point m is
-    physical point m - WINDOW_GUARD; the reported point is the physical one."""
+    physical point m - G; the reported point is the physical one."""
     m = pdp.size
+    guard = regs.get("GUARD", WINDOW_GUARD)
     noise_sum, count = noise_terms(pdp, total, regs["PRE_THRESH"])
     noise = noise_sum // count if count else 0
     thresh_a = regs["THRESH_A"]
@@ -466,14 +545,16 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
     shifts, table = windows(nzc, m, ncs, root_pos)
     if not table:
         return noise, []
-    rotated = np.roll(pdp, WINDOW_GUARD)
+    rotated = np.roll(pdp, guard)
     peaks = []
     for v, first, stop, start16 in table:
         segment = rotated[first:stop]
         point = first + int(np.argmax(segment))
         peaks.append((v, point, int(rotated[point]), start16))
     count_windows = len(peaks)
-    limit = scaled_position(ncs, nzc, m)
+    envelope = SIDELOBE_TABLE[(nzc, m)]
+    sidelobe = regs["SIDELOBE"]
+    tolerance = sidelobe_tolerance(sidelobe) if sidelobe else 0
     found = []
     for v, point, peak, start16 in peaks:
         if not reaches_group(peak, noise_sum, count, thresh_a):
@@ -481,18 +562,18 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
         if not reaches_absolute(peak, exponent, regs["THRESH_B"]):
             continue
         rejected = False
-        if ncs != 0:
+        if sidelobe != 0 and count_windows > 1:
             for other in {(v - 1) % count_windows, (v + 1) % count_windows}:
                 _, other_point, other_peak, _ = peaks[other]
                 distance = abs(point - other_point)
                 distance = min(distance, m - distance)
-                if other_peak > peak and 256 * other_peak > regs["SIDELOBE"] * peak and 16 * distance <= limit:
+                if other_peak > peak and 256 * tolerance * peak < envelope[distance] * other_peak:
                     rejected = True
         if rejected:
             continue
         correction = interpolation(rotated[(point - 1) % m], peak, rotated[(point + 1) % m])
-        advance = 16 * point - start16 + correction - 16 * WINDOW_GUARD
+        advance = 16 * point - start16 + correction - 16 * guard
         advance = min(max(advance, 0), TA_MAX)
-        found.append({"v": v, "preamble": root_pos * shifts + v, "point": (point - WINDOW_GUARD) % m, "peak": peak,
+        found.append({"v": v, "preamble": root_pos * shifts + v, "point": (point - guard) % m, "peak": peak,
                       "ta": advance})
     return noise, found
