@@ -11,13 +11,12 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import ykp_fixed as fixed  # noqa: E402
 
-# Limits against numpy, relative to the exact energy M·E·4^-e of the frame. The error limit is the
-# signal-to-rounding ratio that every frame must reach. Parseval: the stored energy times 4^e over M·E
-# lies within 1 +- PARSEVAL_TOLERANCE plus twice the amplitude ratio of the rounding error allowed, so a
-# frame that uses few output bits is judged by its rounding. A saturated frame only has to stay below the
-# exact energy (clipping removes energy) and within SATURATED_LOSS_DB of it.
-ERROR_LIMIT_DB = -25.0
-PARSEVAL_TOLERANCE = 0.005
+# Limits against numpy, relative to the exact energy M·E·4^-e of the frame. An unsaturated frame must
+# reach a signal-to-rounding ratio of 55 dB, and its stored energy times 4^e must lie within 0.1 % of M·E.
+# A saturated frame has lost energy to clipping, so its stored energy may lie up to 10 dB below M·E but
+# never more than 0.1 % above it, and it has no rounding limit.
+ERROR_LIMIT_DB = -55.0
+PARSEVAL_TOLERANCE = 0.001
 SATURATED_LOSS_DB = 10.0
 WEAK_DB = -30.0
 
@@ -34,6 +33,14 @@ def tone(rng, m, amplitude, frequency=None):
     return amplitude * np.cos(angle), amplitude * np.sin(angle)
 
 
+def chirp(rng, m, amplitude):
+    """Constant-envelope chirp of random rate and delay, with a flat spectrum like a preamble."""
+    rate = int(rng.integers(1, m // 2)) | 1
+    n = (np.arange(m) + int(rng.integers(0, m))) % m
+    angle = -np.pi * rate * n * (n + 1) / m
+    return amplitude * np.cos(angle), amplitude * np.sin(angle)
+
+
 def frame_kinds(rng, m):
     kinds = []
 
@@ -42,11 +49,15 @@ def frame_kinds(rng, m):
         scale = amplitude / 3.5
         kinds.append(("noise", saturate(rng.standard_normal(m) * scale), saturate(rng.standard_normal(m) * scale)))
 
-    # a strong component with one 30 dB weaker, tones on bins and off bins, and noise with a weak tone
+    # a strong component with one 30 dB weaker: two chirps as two preambles would be, and two tones
     for strong in (2000.0, 20000.0):
-        strong_re, strong_im = tone(rng, m, strong)
-        weak_re, weak_im = tone(rng, m, strong * 10 ** (WEAK_DB / 20), int(rng.integers(0, m)) + 0.37)
-        kinds.append(("two_tones", saturate(strong_re + weak_re), saturate(strong_im + weak_im)))
+        strong_re, strong_im = chirp(rng, m, strong)
+        weak_re, weak_im = chirp(rng, m, strong * 10 ** (WEAK_DB / 20))
+        kinds.append(("strong_weak", saturate(strong_re + weak_re), saturate(strong_im + weak_im),
+                      float(np.sum(weak_re ** 2 + weak_im ** 2))))
+    strong_re, strong_im = tone(rng, m, 20000.0)
+    weak_re, weak_im = tone(rng, m, 20000.0 * 10 ** (WEAK_DB / 20), int(rng.integers(0, m)) + 0.37)
+    kinds.append(("two_tones", saturate(strong_re + weak_re), saturate(strong_im + weak_im)))
     noise_scale = 6000.0 / np.sqrt(2.0)
     weak_re, weak_im = tone(rng, m, 6000.0 * 10 ** (WEAK_DB / 20) * np.sqrt(m / 8.0))
     kinds.append(("noise_tone", saturate(rng.standard_normal(m) * noise_scale + weak_re),
@@ -75,13 +86,11 @@ def frame_kinds(rng, m):
     return kinds
 
 
-def parseval_limits(error_db, saturated):
+def parseval_limits(saturated):
     """Bounds on stored energy times 4^e over M·E."""
     if saturated:
         return 10 ** (-SATURATED_LOSS_DB / 10), 1.0 + PARSEVAL_TOLERANCE
-    # |sqrt(stored) - sqrt(exact)| is at most the rms of the error, which may reach the limit
-    amplitude = 10 ** (ERROR_LIMIT_DB / 20)
-    return (1.0 - amplitude) ** 2 - PARSEVAL_TOLERANCE, (1.0 + amplitude) ** 2 + PARSEVAL_TOLERANCE
+    return 1.0 - PARSEVAL_TOLERANCE, 1.0 + PARSEVAL_TOLERANCE
 
 
 def main(argv=None):
@@ -94,21 +103,21 @@ def main(argv=None):
 
     frames = []
     for log2m in (10, 8):
-        for kind, real, imag in frame_kinds(rng, 1 << log2m):
-            frames.append((kind, log2m, real, imag))
+        for kind, real, imag, *weak in frame_kinds(rng, 1 << log2m):
+            frames.append((kind, log2m, real, imag, weak[0] if weak else None))
     order = rng.permutation(len(frames))
     frames = [frames[index] for index in order]
 
     frame_lines = [str(len(frames))]
     expected_lines = []
-    for kind, log2m, real, imag in frames:
+    for index, (kind, log2m, real, imag, weak) in enumerate(frames):
         m = 1 << log2m
         block = fixed.fft_block(real, imag, log2m)
         out_re, out_im, exponent = block["re"], block["im"], block["exponent"]
         reference = np.fft.fft(real + 1j * imag) * 2.0 ** (-exponent)
         input_energy = float(np.sum(real.astype(float) ** 2 + imag.astype(float) ** 2))
         exact = float(np.sum(np.abs(reference) ** 2))
-        low, high = parseval_limits(ERROR_LIMIT_DB, block["saturated"])
+        low, high = parseval_limits(block["saturated"])
         if exact > 0:
             error = float(np.sum(np.abs(out_re + 1j * out_im - reference) ** 2))
             stored = float(np.sum(out_re.astype(float) ** 2 + out_im.astype(float) ** 2))
@@ -119,7 +128,11 @@ def main(argv=None):
             if not low <= ratio <= high:
                 print(f"model misses the Parseval limits on a {kind} frame ({ratio:.4f})", file=sys.stderr)
                 return 1
-        assert np.all(np.abs(out_re) < 32768) and np.all(np.abs(out_im) < 32768)
+            if weak is not None:
+                weak_energy = m * weak * 2.0 ** (-2 * exponent)
+                print(f"frame {index} {kind} M={m}: weak component {-WEAK_DB:.0f} dB down, its signal-to-rounding "
+                      f"{10 * np.log10(weak_energy / max(error, 1e-30)):.1f} dB")
+        assert np.all((out_re >= -32768) & (out_re < 32768) & (out_im >= -32768) & (out_im < 32768))
         gap = 0 if rng.random() < 0.5 else int(rng.integers(1, 300))
         error_limit = 0.0 if block["saturated"] else ERROR_LIMIT_DB
         controls = " ".join(str(block["controls"][name]) for name in fixed.FFT_CORE_CONTROLS)

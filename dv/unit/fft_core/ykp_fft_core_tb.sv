@@ -14,6 +14,7 @@ module ykp_fft_core_tb;
   logic in_first;
   logic in_short;
   logic signed [4:0] in_shift;
+  logic [3:0] in_halvings;
   cplx_t in_data;
   logic long_idle;
   logic out_valid;
@@ -21,21 +22,24 @@ module ykp_fft_core_tb;
   logic [PointW-1:0] out_bin;
   cplx_t out_data;
   exp_t out_exponent;
+  logic out_saturated;
 
   ykp_fft_core u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (in_valid),
-      .in_first    (in_first),
-      .in_short    (in_short),
-      .in_shift    (in_shift),
-      .in_data     (in_data),
-      .long_idle   (long_idle),
-      .out_valid   (out_valid),
-      .out_first   (out_first),
-      .out_bin     (out_bin),
-      .out_data    (out_data),
-      .out_exponent(out_exponent)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_valid),
+      .in_first     (in_first),
+      .in_short     (in_short),
+      .in_shift     (in_shift),
+      .in_halvings  (in_halvings),
+      .in_data      (in_data),
+      .long_idle    (long_idle),
+      .out_valid    (out_valid),
+      .out_first    (out_first),
+      .out_bin      (out_bin),
+      .out_data     (out_data),
+      .out_exponent (out_exponent),
+      .out_saturated(out_saturated)
   );
 
   initial clk = 1'b0;
@@ -46,6 +50,7 @@ module ykp_fft_core_tb;
   string frame_kind[MaxFrames];
   bit frame_short[MaxFrames];
   int frame_shift[MaxFrames];
+  int frame_halvings[MaxFrames];
   int frame_exponent[MaxFrames];
   bit frame_saturated[MaxFrames];
   int unsigned frame_gap[MaxFrames];
@@ -92,10 +97,11 @@ module ykp_fft_core_tb;
       int unsigned saturated_flag;
       code = $fscanf(
           fd,
-          "%s %d %d %d %d %d %f %f %f %f",
+          "%s %d %d %d %d %d %d %f %f %f %f",
           frame_kind[f],
           short_flag,
           frame_shift[f],
+          frame_halvings[f],
           frame_exponent[f],
           saturated_flag,
           frame_gap[f],
@@ -104,10 +110,10 @@ module ykp_fft_core_tb;
           frame_high[f],
           frame_error_db[f]
       );
-      if (code != 10) $fatal(1, "bad frame header %0d", f);
+      if (code != 11) $fatal(1, "bad frame header %0d", f);
       frame_short[f] = short_flag != 0;
       frame_saturated[f] = saturated_flag != 0;
-      frame_base[f]  = base;
+      frame_base[f] = base;
       for (int unsigned p = 0; p < points_of(f); p++) begin
         code = $fscanf(fd, "%h", in_words[base+p]);
         if (code != 1) $fatal(1, "bad sample in frame %0d", f);
@@ -179,7 +185,9 @@ module ykp_fft_core_tb;
       int unsigned index;
       real diff_re;
       real diff_im;
+      logic want_saturated;
       index = frame_base[cur_frame] + position;
+      want_saturated = position == points_of(cur_frame) - 1 && frame_saturated[cur_frame];
       if (!out_valid || out_first) begin
         mismatches++;
         if (printed < 20) begin
@@ -189,13 +197,14 @@ module ykp_fft_core_tb;
         finish_frame();
       end else begin
         if (out_bin !== PointW'(want_bin[index]) || out_data !== want_data[index] ||
-            out_exponent !== exp_t'(frame_exponent[cur_frame])) begin
+            out_exponent !== exp_t'(frame_exponent[cur_frame]) ||
+            out_saturated !== want_saturated) begin
           mismatches++;
           if (printed < 20) begin
-            $error("frame %0d position %0d: bin %0d data %h exponent %0d", cur_frame, position,
-                   out_bin, out_data, out_exponent);
-            $display("  expected bin %0d data %h exponent %0d", want_bin[index], want_data[index],
-                     frame_exponent[cur_frame]);
+            $error("frame %0d position %0d: bin %0d data %h exponent %0d saturated %b", cur_frame,
+                   position, out_bin, out_data, out_exponent, out_saturated);
+            $display("  expected bin %0d data %h exponent %0d saturated %b", want_bin[index],
+                     want_data[index], frame_exponent[cur_frame], want_saturated);
             printed++;
           end
         end
@@ -221,11 +230,11 @@ module ykp_fft_core_tb;
         error = 0.0;
         index = frame_base[cur_frame];
         if (out_bin !== PointW'(want_bin[index]) || out_data !== want_data[index] ||
-            out_exponent !== exp_t'(frame_exponent[cur_frame])) begin
+            out_exponent !== exp_t'(frame_exponent[cur_frame]) || out_saturated !== 1'b0) begin
           mismatches++;
           if (printed < 20) begin
-            $error("frame %0d first bin: bin %0d data %h exponent %0d", cur_frame, out_bin,
-                   out_data, out_exponent);
+            $error("frame %0d first bin: bin %0d data %h exponent %0d saturated %b", cur_frame,
+                   out_bin, out_data, out_exponent, out_saturated);
             $display("  expected bin %0d data %h exponent %0d", want_bin[index], want_data[index],
                      frame_exponent[cur_frame]);
             printed++;
@@ -261,7 +270,8 @@ module ykp_fft_core_tb;
     in_first = 1'b0;
     in_short = 1'b0;
     in_shift = '0;
-    in_data  = '0;
+    in_halvings = '0;
+    in_data = '0;
   endtask
 
   task automatic drive_frame(int unsigned frame, int unsigned stop_after);
@@ -275,7 +285,8 @@ module ykp_fft_core_tb;
       in_first = p == 0;
       in_short = frame_short[frame];
       in_shift = 5'(frame_shift[frame]);
-      in_data  = in_words[frame_base[frame]+p];
+      in_halvings = 4'(frame_halvings[frame]);
+      in_data = in_words[frame_base[frame]+p];
       if (p == 0 && stop_after >= points) begin
         due_cycle.push_back(cycle + (frame_short[frame] ? LatencyShort : LatencyLong));
         due_frame.push_back(frame);
