@@ -201,8 +201,11 @@ def bit_reverse(values, bits):
 class Saturation:
     def __init__(self):
         self.hit = False
+        self.largest = 0
 
     def clamp(self, values):
+        if values.size:
+            self.largest = max(self.largest, int(np.max(np.abs(values))))
         if np.any(values < SAMPLE_MIN) or np.any(values > SAMPLE_MAX):
             self.hit = True
         return np.clip(values, SAMPLE_MIN, SAMPLE_MAX)

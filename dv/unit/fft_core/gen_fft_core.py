@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
+import ykp_common as common  # noqa: E402
 import ykp_fixed as fixed  # noqa: E402
 
 # Limits against numpy, relative to the exact energy M·E·4^-e of the frame. An unsaturated frame must
@@ -41,6 +42,31 @@ def chirp(rng, m, amplitude):
     return amplitude * np.cos(angle), amplitude * np.sin(angle)
 
 
+def preamble(rng, m, root, delay, snr_db):
+    """Decimated capture of one preamble with in-band noise, as the front end stores it."""
+    nzc = 839 if m == 1024 else 139
+    bins = common.subcarrier_bins(nzc, m)
+    grid = np.zeros(m, dtype=np.complex128)
+    grid[bins] = np.fft.fft(common.zc_root(root, nzc)) * np.exp(-2j * np.pi * bins * delay / m)
+    signal = np.fft.ifft(grid)
+    power = np.mean(np.abs(signal) ** 2) * 10 ** (-snr_db / 10) * m / nzc
+    noise = (rng.standard_normal(m) + 1j * rng.standard_normal(m)) * np.sqrt(power / 2)
+    return signal + noise
+
+
+def level_extremes(values, log2m):
+    """The block at the input levels that give the smallest and largest output for its halving count."""
+    found = []
+    for rms in np.geomspace(300.0, 9000.0, 120):
+        scaled = values * rms / np.sqrt(np.mean(np.abs(values) ** 2))
+        real, imag = saturate(scaled.real), saturate(scaled.imag)
+        block = fixed.fft_block(real, imag, log2m)
+        output = fixed.block_energy(real, imag) * 4.0 ** (-2 * block["exponent"])
+        found.append((output, real, imag))
+    found.sort(key=lambda entry: entry[0])
+    return [found[0][1:], found[-1][1:]]
+
+
 def frame_kinds(rng, m):
     kinds = []
 
@@ -62,6 +88,12 @@ def frame_kinds(rng, m):
     weak_re, weak_im = tone(rng, m, 6000.0 * 10 ** (WEAK_DB / 20) * np.sqrt(m / 8.0))
     kinds.append(("noise_tone", saturate(rng.standard_normal(m) * noise_scale + weak_re),
                   saturate(rng.standard_normal(m) * noise_scale + weak_im)))
+
+    # clean preambles at high SNR, where the chirp adds almost coherently in the early stages
+    log2m = m.bit_length() - 1
+    for root, snr_db in ((256, 20.0), (583, 30.0)) if m == 1024 else ((29, 20.0), (100, 30.0)):
+        for real, imag in level_extremes(preamble(rng, m, root, 100 if m == 1024 else 25, snr_db), log2m):
+            kinds.append((f"root{root}", real, imag))
 
     # full-scale impulse and tone
     impulse_re = np.zeros(m, dtype=np.int64)
