@@ -169,7 +169,7 @@ def energy_length(real, imag):
 
 
 def normalize_shift(peak):
-    return 13 - int(peak).bit_length()
+    return 14 - int(peak).bit_length()
 
 
 def halving_count(energy_len, shift, log2m):
@@ -180,8 +180,8 @@ def halving_count(energy_len, shift, log2m):
 
 
 def halving_stages(halvings, log2m):
-    """Flags of stages 1 to L in pipeline order."""
-    return [(i * halvings) // log2m > ((i - 1) * halvings) // log2m for i in range(1, log2m + 1)]
+    """Flags of stages 1 to L in pipeline order: the first h stages halve."""
+    return [stage < halvings for stage in range(log2m)]
 
 
 def normalize(values, shift):

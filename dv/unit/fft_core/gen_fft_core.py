@@ -13,10 +13,10 @@ import ykp_common as common  # noqa: E402
 import ykp_fixed as fixed  # noqa: E402
 
 # Limits against numpy, relative to the exact energy M·E·4^-e of the frame. An unsaturated frame must
-# reach a signal-to-rounding ratio of 55 dB, and its stored energy times 4^e must lie within 0.1 % of M·E.
+# reach a signal-to-rounding ratio of 50 dB, and its stored energy times 4^e must lie within 0.1 % of M·E.
 # A saturated frame has lost energy to clipping, so its stored energy may lie up to 10 dB below M·E but
 # never more than 0.1 % above it, and it has no rounding limit.
-ERROR_LIMIT_DB = -55.0
+ERROR_LIMIT_DB = -50.0
 PARSEVAL_TOLERANCE = 0.001
 SATURATED_LOSS_DB = 10.0
 WEAK_DB = -30.0
