@@ -475,6 +475,24 @@ def sidelobe_tolerance(sidelobe):
     return min(TOLERANCE_MAX, SIDELOBE_ONE // sidelobe)
 
 
+def window_guard(regs, nzc, m, ncs):
+    """GUARD, cut so that every window keeps at least one point of delay range."""
+    guard = regs.get("GUARD", WINDOW_GUARD)
+    if ncs >= 1:
+        guard = min(guard, max(0, scaled_position(ncs, nzc, m) // 16 - 1))
+    return guard
+
+
+def sidelobe_rivals(peaks, v):
+    """Windows that window v is tested against: its two neighbours and the strongest other window.
+
+    peaks[w][2] is the peak of window w; of equal peaks the lower window counts as the stronger."""
+    count = len(peaks)
+    others = [w for w in range(count) if w != v]
+    strongest = min(others, key=lambda w: (-peaks[w][2], w))
+    return {(v - 1) % count, (v + 1) % count, strongest}
+
+
 def window_constant(nzc, m):
     return round_half_away_int(65536.0 * m / nzc)
 
@@ -539,7 +557,7 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
     The windows, peaks, neighbours and timing advance work on the rotated profile, whose point m is
     physical point m - G; the reported point is the physical one."""
     m = pdp.size
-    guard = regs.get("GUARD", WINDOW_GUARD)
+    guard = window_guard(regs, nzc, m, ncs)
     noise_sum, count = noise_terms(pdp, total, regs["PRE_THRESH"])
     noise = noise_sum // count if count else 0
     thresh_a = regs["THRESH_A"]
@@ -566,11 +584,12 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
             continue
         rejected = False
         if sidelobe != 0 and count_windows > 1:
-            for other in {(v - 1) % count_windows, (v + 1) % count_windows}:
+            for other in sidelobe_rivals(peaks, v):
                 _, other_point, other_peak, _ = peaks[other]
                 distance = abs(point - other_point)
                 distance = min(distance, m - distance)
-                if other_peak > peak and 256 * tolerance * peak < envelope[distance] * other_peak:
+                stronger = other_peak > peak or (other_peak == peak and other < v)
+                if stronger and 256 * tolerance * peak < envelope[distance] * other_peak:
                     rejected = True
         if rejected:
             continue

@@ -95,11 +95,14 @@ def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
     """Window detections of one root: noise and a list of (v, peak index, peak power, offset in points).
 
     Every window starts G points (the GUARD register) ahead of its shift position, so the search runs on the
-    rotated profile and the offset drops the guard again. A weaker window peak is a sidelobe when it lies
-    below SIDELOBE times the exact envelope L(d) times a stronger neighbour window peak. thresh_b is in the
+    rotated profile and the offset drops the guard again; the guard is cut to leave every window one point
+    of delay range. A weaker window peak is a sidelobe when it lies below SIDELOBE times the exact envelope
+    L(d) times the peak of a neighbour window or of the strongest other window. thresh_b is in the
     units of pdp; the register THRESH_B is in fixed-point PDP units, so it is not used."""
     m = pdp.size
     guard = regs.get("GUARD", WINDOW_GUARD)
+    if ncs >= 1:
+        guard = min(guard, max(0, int(np.floor(ncs * m / nzc)) - 1))
     noise = noise_estimate(pdp, regs["PRE_THRESH"] / 256.0)
     threshold_a = noise * regs["THRESH_A"] / 256.0
     sidelobe = regs["SIDELOBE"] / 256.0
@@ -121,11 +124,14 @@ def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
         phantom = False
         if sidelobe > 0 and len(peaks) > 1:
             limits = envelope(nzc, m)
-            for other in {(v - 1) % len(peaks), (v + 1) % len(peaks)}:
+            others = [w for w in range(len(peaks)) if w != v]
+            strongest = min(others, key=lambda w: (-peaks[w][2], w))
+            for other in {(v - 1) % len(peaks), (v + 1) % len(peaks), strongest}:
                 _, other_best, other_power = peaks[other]
                 distance = abs(best - other_best)
                 distance = min(distance, m - distance)
-                if other_power > power and power < sidelobe * limits[distance] * other_power:
+                stronger = other_power > power or (other_power == power and other < v)
+                if stronger and power < sidelobe * limits[distance] * other_power:
                     phantom = True
         if phantom:
             continue
