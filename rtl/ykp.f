@@ -28,6 +28,8 @@ ykp_corr_queue.sv
 ykp_decim.sv
 ykp_decim_final.sv
 ykp_decim_hb.sv
+ykp_decim_mid.sv
+ykp_decim_taps.sv
 ykp_desc_fetch.sv
 ykp_det.sv
 ykp_det_eval.sv
@@ -59,6 +61,7 @@ ykp_nco.sv
 ykp_pdp.sv
 ykp_ram_1p.sv
 ykp_ram_2p.sv
+ykp_ram_dp.sv
 ykp_regs.sv
 ykp_rootgen.sv
 ykp_rootgen_lane.sv
