@@ -23,7 +23,7 @@ The unit has ``clk``, ``rst_n`` and the modports below. The release modport is c
      - PDP reads of word w = {point w + M/2, point w}, data ``PdpRdLat`` cycles after ``en``
    * - ``slot``
      - ``ykp_slot_if.reader``
-     - ``NCS``, ``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, tag and start subframe of the occasion, taken when the root or token is accepted
+     - ``NCS``, ``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``GUARD``, tag and start subframe of the occasion, taken when the root or token is accepted
    * - ``releases``
      - ``ykp_release_if.det``
      - ``buf_free`` once the root's PDP has been read, ``slot_free`` after the summary
@@ -54,7 +54,7 @@ Sequence per root
      - 34
      - noise quotient and group threshold
    * - evaluation
-     - W + 20
+     - W + 22
      - only if the root passes the group threshold and has W > 0 windows
    * - finish
      - 2
@@ -74,7 +74,7 @@ A point p reaches the group threshold when 256·p·C ≥ A·N, that is p ≥ (A/
 Windows
 ~~~~~~~
 
-Every window starts G = 2 points before its shift position, for both sequence lengths. This keeps a UE with a delay near zero, whose interpolated peak can fall in the point before its shift position, in its own window. The guard is applied as a rotation of the profile: the window partition, the window table, the peak search and the sidelobe rule below act on the rotated profile p'(m) = p((m − G) mod M), m = 0 to M−1, so rotated point m is PDP point (m − G) mod M. The pass reads rotated word w (rotated points w and w + M/2) from PDP word (w − G) mod M/2, with the two points of the word swapped when w < G. Noise, total, the largest point and the group threshold do not depend on the order of the points.
+Every window starts G points before its shift position, where G is the occasion's ``GUARD`` field (0 to 3, reset value 2), for both sequence lengths. This keeps a UE with a delay near zero, whose interpolated peak can fall in the point before its shift position, in its own window. The guard is applied as a rotation of the profile: the window partition, the window table, the peak search and the sidelobe rule below act on the rotated profile p'(m) = p((m − G) mod M), m = 0 to M−1, so rotated point m is PDP point (m − G) mod M. The pass reads rotated word w (rotated points w and w + M/2) from PDP word (w − G) mod M/2, with the two points of the word swapped when w < G. Noise, total, the largest point and the group threshold do not depend on the order of the points.
 
 For an occasion with cyclic shift Ncs, the shifts per root are S = floor(NZC/Ncs), computed by a restoring division of NZC by Ncs with one quotient bit per cycle, and S = 1 when Ncs = 0. The root at position r of the root list owns preambles r·S + v. Only windows v with r·S + v < 64 are tracked: W = 0 when r·S ≥ 64, otherwise W = min(S, 64 − r·S).
 
@@ -97,12 +97,27 @@ From here on, point indices (the window points, the peak position n and the neig
 
 The peak of a window is its largest point; among equal points the one with the smallest index is the peak. Its neighbours are the points before and after it in the cyclic rotated profile, whichever window they fall in: point M−1 is the left neighbour of point 0, and point 0 the right neighbour of point M−1. The cyclic distance d of the sidelobe rule is the same in either numbering.
 
-The guard sets the limits of the method:
+The guard sets the limits of the method. A point of the long sequence is 0.78 µs and a point of the short sequence 0.52 µs, and the window of shift v is Ncs·M/NZC points long.
 
-- A UE on shift v ≥ 1 whose delay exceeds the window length less the guard, Ncs·M/NZC − G points, is reported on shift v − 1 with a timing advance near 0. A UE on shift 0 beyond that delay falls in the points that no tracked window holds and is not reported. With Ncs 0 a delay beyond M − G points is reported with a timing advance of 0.
-- The guard costs 1.56 µs of delay range for the long sequence and 1.04 µs for the short one, which is half of the range at short Ncs 2 (3.68 points less 2).
-- With Ncs·M/NZC below G + 1 points (long Ncs 1 and 2, short Ncs 1, which the configuration tables do not use) a UE at zero delay can be reported on the neighbouring shift or not at all.
-- For the short sequence the first sidelobe of a UE at zero delay (−13.3 dB) can still fall in the previous window, so the rule below rejects it only with ``SIDELOBE`` below 13 dB (the reset value is 10 dB).
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - G
+     - limit
+   * - 0
+     - The window starts at the first point at or after the shift position, which can lie up to one point after it. A UE on shift v whose interpolated peak falls more than half a point before the window start is reported on shift v + 1 with a timing advance near the length of that window (long Ncs 26, shift 4, zero delay: preamble 5 with 31.7 points). Use only where the delay range matters more than UEs near zero delay.
+   * - 1
+     - A UE at zero delay has its peak in its own window. The points before it lie in window v + 1 (at one point 4.7 dB below the peak for the short sequence and 13.6 dB for the long one) and are rejected by the sidelobe rule. The delay range shrinks by 0.78 µs (long) or 0.52 µs (short).
+   * - 2
+     - As for G = 1, and the first sidelobe of a UE at zero delay (−12.3 dB or less) falls in window v + 1, where the sidelobe rule rejects it. The delay range shrinks by 1.56 µs (long) or 1.04 µs (short), which is more than half of the range at short Ncs 2 (3.68 points less 2).
+   * - 3
+     - As for G = 2, with a loss of 2.34 µs (long) or 1.56 µs (short) of delay range.
+
+For every G:
+
+- A UE on shift v ≥ 1 whose delay exceeds Ncs·M/NZC − G points is reported on shift v − 1 with a timing advance near 0. A UE on shift 0 beyond that delay falls in the points that no tracked window holds and is not reported. With Ncs 0 a delay beyond M − G points is reported with a timing advance of 0.
+- With Ncs·M/NZC below G + 1 points (for G = 2 long Ncs 1 and 2 and short Ncs 1, which the configuration tables do not use) a UE at zero delay can be reported on the neighbouring shift or not at all.
 
 Window decision
 ~~~~~~~~~~~~~~~
@@ -111,9 +126,47 @@ Let q be the peak of window v, at point n, with the occasion's exponent e (``roo
 
 1. q reaches the group threshold: 256·q·C ≥ A·N.
 2. q reaches the absolute threshold B (the 32-bit ``THRESH_B``): q·2^e ≥ B. For e ≥ 0 this is evaluated as q ≥ ceil(B / 2^e); for e < 0 as q ≥ B·2^(−e), which no point reaches once B·2^(−e) ≥ 2^32.
-3. q is not a sidelobe. The neighbour windows of v are v−1 and v+1, where window 0 has the neighbours 1 and W−1, and window W−1 the neighbours W−2 and 0 (with W = 1 the only neighbour is window 0 itself, with W = 2 both neighbours are the other window). A neighbour window with peak q' at point n' rejects q when q' > q, 256·q' > L·q (L the ``SIDELOBE`` field, unsigned 8.8) and 16·d ≤ Q(Ncs), with d = min(abs(n − n'), M − abs(n − n')). With Ncs = 0 no window is rejected.
+3. q is not a sidelobe. The neighbour windows of v are v−1 and v+1, where window 0 has the neighbours 1 and W−1, and window W−1 the neighbours W−2 and 0 (with W = 1 the only neighbour is window 0 itself, with W = 2 both neighbours are the other window). A neighbour window with peak q' at point n' rejects q when q' > q and 2^8·T·q < E(d)·q', with d = min(abs(n − n'), M − abs(n − n')) the cyclic distance, E the sidelobe envelope below and T the tolerance of the root. T is min(2^16 − 1, floor(2^20 / S)) for the ``SIDELOBE`` field S (unsigned 8.8), computed during the set-up by a restoring division with one quotient bit per cycle, so T/2^12 approximates 1/S. With S = 0 no window is rejected, and neither with W = 1 (and so with Ncs = 0).
 
 Windows are evaluated in increasing v, so the records of a root are in increasing preamble index.
+
+Sidelobe envelope
+~~~~~~~~~~~~~~~~~
+
+The zero-padded IFFT interpolates the correlation, so a UE whose true peak lies at x points from a PDP point gives that point the relative power R(x) = (sin(π·NZC·x/M) / (NZC·sin(π·x/M)))², with R(0) = 1. Its largest point is at most half a point from the true peak. The envelope is the largest ratio of the response at distance d from that point to the response at the point itself:
+
+L(d) = max over f of R(d − f) / R(f), for f = −1/2 + i/64, i = 0 to 64,
+
+and E(d) = min(2^20 − 1, floor(2^20·L(d) + 1/2)) is its unsigned 0.20 value, for 0 ≤ d ≤ M/2. The entries are one constant table per sequence length in ``ykp_det_sidelobe_rom``, generated by ``scripts/gen_sidelobe_table.py``, and those integers are the reference for a model. Some values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - d (points)
+     - 0, 1
+     - 2
+     - 3
+     - 4
+     - 140
+     - M/2
+   * - long, L(d) in dB
+     - 0
+     - −12.3
+     - −17.8
+     - −19.9
+     - −49.9
+     - −58.5
+   * - short, L(d) in dB
+     - 0
+     - −12.3
+     - −12.4
+     - −16.8
+     -
+     - −42.9
+
+S is the margin above the envelope: a weaker window peak is rejected when it is below S·L(d) times the stronger one. S = 1.0 (``0x0100``) rejects only what lies at or under the envelope, and the reset value 10.0 (``0x0A00``) leaves 10 dB for noise and multipath on a sidelobe. A real UE in a neighbour window is therefore lost only when it is weaker than the stronger UE by more than the envelope at their distance less the margin, for example at long d = 140 only below −39.9 dB, and at d = 4 below −9.9 dB (long) or −6.8 dB (short). Because the envelope falls with distance, only windows close to a strong peak lose anything.
+
+The rule compares a window only with its two neighbour windows. With short windows (short Ncs 2 to 4) the sidelobes of a strong UE reach the windows two and three shifts away (−17 to −21 dB), where no rule rejects them.
 
 Timing advance
 ~~~~~~~~~~~~~~
@@ -124,7 +177,7 @@ With left neighbour l, peak q and right neighbour r, the interpolation uses the 
 - c = +8 when Δ > 0 and D ≤ 0, c = −8 when Δ < 0 and D ≤ 0;
 - otherwise c = sign(Δ)·min(8, floor((16·abs(Δ) + D) / (2·D))), which is 8·Δ/D rounded half away from zero and limited to half a point.
 
-The quotient comes from a pipelined restoring divider (a saturation test and three quotient bits). With n the rotated position of the peak, the timing advance in sixteenths is 16·n − Q(X(v)) + c − 16·G for v ≥ 1 and 16·n + c − 16·G for window 0, clamped below at 0. The guard term returns the advance to the shift position, so a UE with zero delay reports about 0 rather than 2 points. An interpolated peak less than G points after the start of its window gives a negative value, which the clamp reports as 0. The timing advance is reported as unsigned 12.4 and never exceeds 16,383.
+The quotient comes from a pipelined restoring divider (a saturation test and three quotient bits). With n the rotated position of the peak, the timing advance in sixteenths is 16·n − Q(X(v)) + c − 16·G for v ≥ 1 and 16·n + c − 16·G for window 0, clamped below at 0. The guard term returns the advance to the shift position, so a UE with zero delay reports about 0 rather than G points. An interpolated peak less than G points after the start of its window gives a negative value, which the clamp reports as 0. The timing advance is reported as unsigned 12.4 and never exceeds 16,383.
 
 Records
 ~~~~~~~
@@ -155,4 +208,4 @@ For an ItemEnd token the summary record carries the token's status, the roots co
 Cycle budget
 ~~~~~~~~~~~~
 
-From one accept to the next, a root costs 20 + seek + (M/2 + 7) + 34 + 2 cycles, plus W + 20 cycles when it passes the group threshold. At M = 1,024 this is at most 694 cycles, within the 800 cycles allowed.
+From one accept to the next, a root costs 20 + seek + (M/2 + 7) + 34 + 2 cycles, plus W + 22 cycles when it passes the group threshold. At M = 1,024 this is at most 696 cycles, within the 800 cycles allowed.

@@ -14,7 +14,7 @@ module ykp_det
   localparam int unsigned SetupCycles = 20;
   localparam int unsigned DrainCycles = 7;
   localparam int unsigned NoiseCycles = PdpW + 2;
-  localparam int unsigned EvalDrainCycles = 19;
+  localparam int unsigned EvalDrainCycles = 21;
   localparam int unsigned StepW = 6;
   localparam int unsigned BaseW = RootPosW + NzcW;
   localparam int unsigned SpanW = WindowCountW + NzcW;
@@ -49,6 +49,7 @@ module ykp_det
   logic [ThreshBW-1:0] thresh_b_q;
   logic [FactorW-1:0] sidelobe_q;
   logic [FactorW-1:0] pre_thresh_q;
+  logic [GuardW-1:0] guard_q;
   logic [TagW-1:0] tag_q;
   subframe_t subframe_q;
 
@@ -67,6 +68,7 @@ module ykp_det
       thresh_b_q <= accept_cfg.thresh_b;
       sidelobe_q <= accept_cfg.sidelobe;
       pre_thresh_q <= accept_cfg.pre_thresh;
+      guard_q <= accept_cfg.guard;
       tag_q <= accept_cfg.tag;
       subframe_q <= accept_cfg.start_subframe;
     end
@@ -78,6 +80,11 @@ module ykp_det
 
   assign nzc = job_q.short_seq ? NzcW'(NzcShort) : NzcW'(NzcLong);
   assign half_points = job_q.short_seq ? BoundW'(FftShort / 2) : BoundW'(FftLong / 2);
+
+  // first word of the pass, the guard before the end of the buffer
+  logic [WordAddrW-1:0] guard_word;
+
+  assign guard_word = (guard_q == '0) ? '0 : WordAddrW'(half_points - BoundW'(guard_q));
 
   // shifts per root, floor(nzc / ncs), one quotient bit per cycle
   logic [NzcW-1:0] shift_rem_q;
@@ -186,6 +193,42 @@ module ykp_det
     else b_level_q <= LimitW'(b_shifted_q);
   end
 
+  // reciprocal of the sidelobe margin, floor(2^20 / SIDELOBE) limited to 16 bits, one quotient
+  // bit per cycle; it is ready long before the evaluation
+  localparam int unsigned RecipW = 21;
+  localparam int unsigned RecipStepW = 5;
+
+  logic [RecipStepW-1:0] recip_step_q;
+  logic [FactorW-1:0] recip_rem_q;
+  logic [RecipW-1:0] recip_quot_q;
+  logic [FactorW:0] recip_trial;
+  logic recip_fits;
+  logic [FactorW-1:0] tolerance;
+
+  assign recip_trial = {recip_rem_q, recip_step_q == '0};
+  assign recip_fits = (recip_trial >= {1'b0, sidelobe_q});
+  assign tolerance = (recip_quot_q[RecipW-1:FactorW] != '0) ? '1 : recip_quot_q[FactorW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recip_step_q <= RecipStepW'(RecipW);
+    end else if (accept) begin
+      recip_step_q <= '0;
+    end else if (recip_step_q < RecipStepW'(RecipW)) begin
+      recip_step_q <= recip_step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      recip_rem_q  <= '0;
+      recip_quot_q <= '0;
+    end else if (recip_step_q < RecipStepW'(RecipW)) begin
+      recip_rem_q  <= recip_fits ? FactorW'(recip_trial - {1'b0, sidelobe_q}) : recip_trial[FactorW-1:0];
+      recip_quot_q <= {recip_quot_q[RecipW-2:0], recip_fits};
+    end
+  end
+
   // window lanes: lane 0 takes points 0..M/2-1, lane 1 points M/2..M-1
   logic lane_init;
   logic seek_step;
@@ -264,7 +307,7 @@ module ykp_det
         end
         DetSeek: begin
           word_q <= '0;
-          addr_q <= WordAddrW'(half_points - BoundW'(GuardPoints));
+          addr_q <= guard_word;
           if (!seek_step) state_q <= DetPass;
         end
         DetPass: begin
@@ -319,7 +362,7 @@ module ykp_det
   assign pdp_rd.cell_id = job_q.cell_id;
   assign pdp_rd.buffer = job_q.pdp_buf;
   assign pdp_rd.addr = addr_q;
-  assign rd_swap = (word_q < WordAddrW'(GuardPoints));
+  assign rd_swap = (word_q < WordAddrW'(guard_q));
 
   logic [PdpRdLat-1:0] rd_valid_q;
   logic [PdpRdLat-1:0] rd_swap_q;
@@ -622,8 +665,9 @@ module ykp_det
       .noise_count(noise_count_q),
       .thresh_a_sum(thresh_a_sum_q),
       .thresh_b_level(b_level_q),
-      .sidelobe(sidelobe_q),
-      .ncs_length(ncs_sixteenth),
+      .tolerance(tolerance),
+      .sidelobe_off(sidelobe_q == '0),
+      .guard(guard_q),
       .in_valid(ev_valid_q),
       .in_index(ev_index_q),
       .in_window(ev_window_q),
@@ -726,6 +770,6 @@ module ykp_det
   logic unused_fields;
   assign unused_fields = ^{job_q.kind, lane_bound[0], accept_cfg.budget, accept_cfg.root_count,
                            accept_cfg.two_reps, accept_cfg.short_seq, accept_cfg.freq_shift,
-                           accept_cfg.cp_length, accept_cfg.sample_offset, accept_cfg.guard};
+                           accept_cfg.cp_length, accept_cfg.sample_offset};
 
 endmodule

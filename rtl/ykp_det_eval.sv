@@ -10,8 +10,9 @@ module ykp_det_eval
     input logic [CountPtsW-1:0] noise_count,
     input logic [ThreshProdW-1:0] thresh_a_sum,
     input logic [LimitW-1:0] thresh_b_level,
-    input logic [FactorW-1:0] sidelobe,
-    input sixteenth_t ncs_length,
+    input logic [FactorW-1:0] tolerance,
+    input logic sidelobe_off,
+    input logic [GuardW-1:0] guard,
 
     // one window and the peaks of its two neighbours
     input logic in_valid,
@@ -29,12 +30,13 @@ module ykp_det_eval
     output logic [TaW-1:0] out_advance
 );
 
-  localparam int unsigned Lat = 12;
-  localparam int unsigned DetectLat = 6;
+  localparam int unsigned Lat = 14;
+  localparam int unsigned DetectLat = 10;
   localparam int unsigned SideW = FactorW + PdpW;
   localparam int unsigned DistW = PointW + 1;
   localparam int unsigned AdvW = TaW + 2;
-  localparam sixteenth_t GuardStart = SixteenthW'(16 * GuardPoints);
+  localparam int unsigned EnvelopeProdW = EnvelopeW + PdpW;
+  localparam int unsigned ToleranceFracW = 12;
 
   // delay line of the window fields
   logic [Lat-1:0] valid_q;
@@ -51,7 +53,7 @@ module ykp_det_eval
   always_ff @(posedge clk) begin
     index_q <= {index_q[Lat-2:0], in_index};
     peak_q <= {peak_q[Lat-2:0], in_window.peak};
-    start_q <= {start_q[Lat-2:0], in_window.start + GuardStart};
+    start_q <= {start_q[Lat-2:0], in_window.start + SixteenthW'({guard, 4'b0000})};
     position_late_q <= {position_late_q[Lat-2:0], in_window.position};
   end
 
@@ -74,7 +76,7 @@ module ykp_det_eval
       .BW(PdpW)
   ) u_sidelobe_mult (
       .clk(clk),
-      .a(sidelobe),
+      .a(tolerance),
       .b(in_window.peak),
       .product(sidelobe_product)
   );
@@ -102,68 +104,111 @@ module ykp_det_eval
     above_b_s1 <= ({1'b0, in_window.peak} >= thresh_b_level);
   end
 
-  logic [1:0] stronger_s2;
-  logic [1:0] near_s2;
-  pdp_t [1:0] neighbour_s2;
-  logic above_b_s2;
+  // envelope at the distance of each neighbour peak, times that peak
+  logic [1:0][EnvelopeProdW-1:0] envelope_product;
+  logic [1:0] stronger_s7;
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     logic [DistW-1:0] wrapped;
-    logic [DistW-1:0] distance;
-    assign wrapped  = point_count - gap_s1[side];
-    assign distance = (gap_s1[side] < wrapped) ? gap_s1[side] : wrapped;
+    logic [DistW-2:0] distance_s2;
+    logic [EnvelopeW-1:0] envelope;
+    logic [EnvelopeW-1:0] envelope_s3;
+    pdp_t neighbour_s2;
+    pdp_t neighbour_s3;
+    logic [5:0] stronger_q;
+
+    assign wrapped = point_count - gap_s1[side];
+
     always_ff @(posedge clk) begin
-      stronger_s2[side] <= stronger_s1[side];
-      near_s2[side] <= ({distance, 4'b0000} <= (DistW + 4)'(ncs_length));
-      neighbour_s2[side] <= neighbour_s1[side];
+      distance_s2 <= (DistW - 1)'((gap_s1[side] < wrapped) ? gap_s1[side] : wrapped);
+      neighbour_s2 <= neighbour_s1[side];
+      envelope_s3 <= envelope;
+      neighbour_s3 <= neighbour_s2;
+      stronger_q <= {stronger_q[4:0], stronger_s1[side]};
     end
+
+    assign stronger_s7[side] = stronger_q[5];
+
+    ykp_det_sidelobe_rom u_rom (
+        .short_seq(short_seq),
+        .distance(distance_s2),
+        .value(envelope)
+    );
+
+    ykp_det_mult #(
+        .AW(EnvelopeW),
+        .BW(PdpW)
+    ) u_envelope_mult (
+        .clk(clk),
+        .a(envelope_s3),
+        .b(neighbour_s3),
+        .product(envelope_product[side])
+    );
   end
 
-  always_ff @(posedge clk) above_b_s2 <= above_b_s1;
-
-  logic [1:0] side_hit_s3;
-  pdp_t [1:0] neighbour_s3;
-  logic above_b_s3;
+  // the own peak times the reciprocal margin, aligned to the envelope products
+  logic [SideW-1:0] sidelobe_s5;
+  logic [SideW-1:0] sidelobe_s6;
+  logic [SideW-1:0] sidelobe_s7;
 
   always_ff @(posedge clk) begin
-    side_hit_s3  <= stronger_s2 & near_s2;
-    neighbour_s3 <= neighbour_s2;
-    above_b_s3   <= above_b_s2;
+    sidelobe_s5 <= sidelobe_product;
+    sidelobe_s6 <= sidelobe_s5;
+    sidelobe_s7 <= sidelobe_s6;
   end
 
-  logic [1:0] side_hit_s4;
-  pdp_t [1:0] neighbour_s4;
-  logic above_b_s4;
-
-  always_ff @(posedge clk) begin
-    side_hit_s4  <= side_hit_s3;
-    neighbour_s4 <= neighbour_s3;
-    above_b_s4   <= above_b_s3;
-  end
-
-  // products are valid in the fourth cycle after the window
-  logic above_a_s5;
-  logic [1:0] sidelobe_s5;
-  logic above_b_s5;
+  // thresholds; the products are valid in the fourth cycle after the window
   logic [ThreshProdW:0] scaled_peak;
+  logic above_a_s5;
+  logic [3:0] above_a_q;
+  logic [7:0] above_b_q;
 
   assign scaled_peak = (ThreshProdW + 1)'({count_product, 8'h00});
 
   always_ff @(posedge clk) begin
     above_a_s5 <= (scaled_peak >= {1'b0, thresh_a_sum});
-    for (int side = 0; side < 2; side++) begin
-      sidelobe_s5[side] <= side_hit_s4[side] &&
-          (SideW'({neighbour_s4[side], 8'h00}) > sidelobe_product);
-    end
-    above_b_s5 <= above_b_s4;
+    above_a_q  <= {above_a_q[2:0], above_a_s5};
+    above_b_q  <= {above_b_q[6:0], above_b_s1};
   end
 
-  logic detect_s6;
+  // a neighbour rejects the peak when 2^8 * peak * tolerance < envelope * neighbour, compared
+  // in three pieces over two cycles
+  localparam int unsigned CompareW = SideW + EnvelopeFracW - ToleranceFracW;
+  localparam int unsigned PieceW = CompareW / 3;
+
+  logic [CompareW-1:0] own_limit;
+  logic [1:0][2:0] less_s8;
+  logic [1:0][2:0] equal_s8;
+  logic [1:0] stronger_s8;
+  logic [1:0] reject_s9;
+
+  assign own_limit = {sidelobe_s7, (EnvelopeFracW - ToleranceFracW)'(0)};
+
+  always_ff @(posedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      logic [CompareW-1:0] other;
+      other = CompareW'(envelope_product[side]);
+      for (int p = 0; p < 3; p++) begin
+        if (p < 2) begin
+          less_s8[side][p]  <= own_limit[p*PieceW+:PieceW] < other[p*PieceW+:PieceW];
+          equal_s8[side][p] <= own_limit[p*PieceW+:PieceW] == other[p*PieceW+:PieceW];
+        end else begin
+          less_s8[side][p]  <= own_limit[CompareW-1:2*PieceW] < other[CompareW-1:2*PieceW];
+          equal_s8[side][p] <= own_limit[CompareW-1:2*PieceW] == other[CompareW-1:2*PieceW];
+        end
+      end
+      stronger_s8[side] <= stronger_s7[side];
+      reject_s9[side] <= !sidelobe_off && stronger_s8[side] && (less_s8[side][2] || (equal_s8[side][2] &&
+          (less_s8[side][1] || (equal_s8[side][1] && less_s8[side][0]))));
+    end
+  end
+
+  logic detect_s10;
   logic [Lat-DetectLat-2:0] detect_q;
 
   always_ff @(posedge clk) begin
-    detect_s6 <= above_a_s5 && above_b_s5 && (sidelobe_s5 == 2'b00);
-    detect_q  <= {detect_q[Lat-DetectLat-3:0], detect_s6};
+    detect_s10 <= above_a_q[3] && above_b_q[7] && (reject_s9 == 2'b00);
+    detect_q   <= {detect_q[Lat-DetectLat-3:0], detect_s10};
   end
 
   // timing advance from the window start less the guard, refined by the interpolation

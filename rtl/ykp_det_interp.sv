@@ -25,31 +25,81 @@ module ykp_det_interp
     right_s0 <= right;
   end
 
-  // neighbour sum and difference
+  // neighbour sum and difference, low halves first with their carries registered
+  localparam int unsigned LowPartW = PdpW / 2;
+  localparam int unsigned HighPartW = PdpW - LowPartW;
+
+  logic [LowPartW:0] sum_low_s1a;
+  logic [LowPartW:0] diff_low_s1a;
+  logic [HighPartW-1:0] left_high_s1a;
+  logic [HighPartW-1:0] right_high_s1a;
+  pdp_t peak_s1a;
+
+  always_ff @(posedge clk) begin
+    sum_low_s1a <= {1'b0, left_s0[LowPartW-1:0]} + {1'b0, right_s0[LowPartW-1:0]};
+    diff_low_s1a <= {1'b0, right_s0[LowPartW-1:0]} - {1'b0, left_s0[LowPartW-1:0]};
+    left_high_s1a <= left_s0[PdpW-1:LowPartW];
+    right_high_s1a <= right_s0[PdpW-1:LowPartW];
+    peak_s1a <= peak_s0;
+  end
+
   logic [SumW-1:0] sum_s1;
   logic signed [SumW:0] diff_s1;
   pdp_t peak_s1;
 
   always_ff @(posedge clk) begin
-    sum_s1  <= {1'b0, left_s0} + {1'b0, right_s0};
-    diff_s1 <= $signed({2'b00, right_s0}) - $signed({2'b00, left_s0});
-    peak_s1 <= peak_s0;
+    sum_s1 <= {
+      {1'b0, left_high_s1a} + {1'b0, right_high_s1a} + (HighPartW + 1)'(sum_low_s1a[LowPartW]),
+      sum_low_s1a[LowPartW-1:0]
+    };
+    diff_s1 <= {
+      $signed({2'b00, right_high_s1a}) - $signed({2'b00, left_high_s1a}) -
+          $signed((HighPartW + 2)'(diff_low_s1a[LowPartW])),
+      diff_low_s1a[LowPartW-1:0]
+    };
+    peak_s1 <= peak_s1a;
   end
 
-  // curvature d = 2 peak - left - right, numerator magnitude
+  // curvature d = 2 peak - left - right in two halves, numerator magnitude
+  localparam int unsigned CurveLowW = CurveW / 2;
+  localparam int unsigned CurveHighW = CurveW - CurveLowW;
+
+  logic [CurveW-1:0] twice_peak;
+  logic [CurveW-1:0] sum_wide;
+  logic [CurveLowW:0] curve_low_s2a;
+  logic [CurveHighW-1:0] twice_high_s2a;
+  logic [CurveHighW-1:0] sum_high_s2a;
+  logic [PdpW-1:0] magnitude_s2a;
+  logic negative_s2a;
+  logic zero_s2a;
+  logic [PdpW-1:0] diff_abs;
+
+  assign twice_peak = {2'b00, peak_s1, 1'b0};
+  assign sum_wide = CurveW'(sum_s1);
+  assign diff_abs = diff_s1[SumW] ? PdpW'(-diff_s1) : PdpW'(diff_s1);
+
+  always_ff @(posedge clk) begin
+    curve_low_s2a <= {1'b0, twice_peak[CurveLowW-1:0]} - {1'b0, sum_wide[CurveLowW-1:0]};
+    twice_high_s2a <= twice_peak[CurveW-1:CurveLowW];
+    sum_high_s2a <= sum_wide[CurveW-1:CurveLowW];
+    magnitude_s2a <= diff_abs;
+    negative_s2a <= diff_s1[SumW];
+    zero_s2a <= (diff_s1 == '0);
+  end
+
   logic signed [CurveW-1:0] curve_s2;
   logic [PdpW-1:0] magnitude_s2;
   logic negative_s2;
   logic zero_s2;
-  logic [PdpW-1:0] diff_abs;
-
-  assign diff_abs = diff_s1[SumW] ? PdpW'(-diff_s1) : PdpW'(diff_s1);
 
   always_ff @(posedge clk) begin
-    curve_s2 <= $signed({2'b00, peak_s1, 1'b0}) - $signed({2'b00, sum_s1});
-    magnitude_s2 <= diff_abs;
-    negative_s2 <= diff_s1[SumW];
-    zero_s2 <= (diff_s1 == '0);
+    curve_s2 <= {
+      twice_high_s2a - sum_high_s2a - CurveHighW'(curve_low_s2a[CurveLowW]),
+      curve_low_s2a[CurveLowW-1:0]
+    };
+    magnitude_s2 <= magnitude_s2a;
+    negative_s2 <= negative_s2a;
+    zero_s2 <= zero_s2a;
   end
 
   // quotient of (16 |n| + d) by 2 d, saturated at 8

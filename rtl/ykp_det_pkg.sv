@@ -13,8 +13,9 @@ package ykp_det_pkg;
   localparam int unsigned SixteenthW = 15;
   localparam int unsigned BoundW = PointW + 1;
 
-  // every window starts this many points before its shift position
-  localparam int unsigned GuardPoints = 2;
+  // sidelobe envelope, unsigned 0.20
+  localparam int unsigned EnvelopeW = 20;
+  localparam int unsigned EnvelopeFracW = 20;
 
   // evaluation
   localparam int unsigned CorrW = 5;

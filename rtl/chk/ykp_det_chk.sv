@@ -9,6 +9,7 @@ module ykp_det_chk
     ykp_release_if.det releases,
     ykp_rec_if.det rec,
     input pdp_done_t job_q,
+    input logic [GuardW-1:0] guard_q,
     input logic [WindowCountW-1:0] windows_q,
     input logic lane_init
 );
@@ -80,7 +81,7 @@ module ykp_det_chk
 
   assign half_words = job_q.short_seq ? (WordAddrW + 1)'(FftShort / 2) :
       (WordAddrW + 1)'(FftLong / 2);
-  assign guard_word = WordAddrW'(half_words - (WordAddrW + 1)'(GuardPoints));
+  assign guard_word = (guard_q == '0) ? '0 : WordAddrW'(half_words - (WordAddrW + 1)'(guard_q));
 
   always_ff @(posedge clk) begin
     next_word_q <= ({1'b0, pdp_rd.addr} == half_words - 1'b1) ? '0 : pdp_rd.addr + 1'b1;
@@ -136,6 +137,9 @@ module ykp_det_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_init |-> windows_q <= WindowCountW'(MaxWindows))
   else $error("window count above the table size");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pdp_rd.en |-> $stable(guard_q))
+  else $error("guard changed during a pass");
 
   // cycle budget per long root
   assert property (@(posedge clk) disable iff (!rst_n)
