@@ -118,6 +118,8 @@ module ykp_det
   logic [WindowCountW-1:0] windows_q;
   logic [NzcW:0] span_q;
   logic [NzcW:0] top_q;
+  logic [1:0][ScaledW-1:0] top_part_q;
+  logic [1:0][ScaledW-1:0] ncs_part_q;
   logic [ScaledW-1:0] top_scaled_q;
   logic [ScaledW-1:0] ncs_scaled_q;
   sixteenth_t ncs_sixteenth;
@@ -125,6 +127,23 @@ module ykp_det
   logic [BaseW-1:0] base_room;
 
   assign base_room = BaseW'(MaxWindows) - base_q;
+
+  // products by the scale constant in two parts, added a cycle later
+  localparam int unsigned ScaleSplit = 9;
+  localparam int unsigned ScaleMask = 2 ** ScaleSplit - 1;
+
+  function automatic logic [1:0][ScaledW-1:0] scale_parts(input logic [NzcW:0] x,
+                                                          input logic short_seq);
+    logic [1:0][ScaledW-1:0] part;
+    if (short_seq) begin
+      part[0] = ScaledW'(x * (ScaleShort & ScaleMask));
+      part[1] = ScaledW'(x * (ScaleShort & ~ScaleMask));
+    end else begin
+      part[0] = ScaledW'(x * (ScaleLong & ScaleMask));
+      part[1] = ScaledW'(x * (ScaleLong & ~ScaleMask));
+    end
+    return part;
+  endfunction
   assign ncs_sixteenth = SixteenthW'((ncs_scaled_q + ScaledW'(2048)) >> 12);
   assign ncs_bound = BoundW'((ncs_sixteenth + SixteenthW'(15)) >> 4);
 
@@ -135,8 +154,10 @@ module ykp_det
     else windows_q <= WindowCountW'(base_room);
     span_q <= (NzcW + 1)'(SpanW'(windows_q - 1'b1) * SpanW'(ncs_q));
     top_q <= {1'b0, nzc} - span_q;
-    top_scaled_q <= job_q.short_seq ? ScaledW'(top_q * ScaleShort) : ScaledW'(top_q * ScaleLong);
-    ncs_scaled_q <= job_q.short_seq ? ScaledW'(ncs_q * ScaleShort) : ScaledW'(ncs_q * ScaleLong);
+    top_part_q <= scale_parts(top_q, job_q.short_seq);
+    ncs_part_q <= scale_parts({1'b0, ncs_q}, job_q.short_seq);
+    top_scaled_q <= top_part_q[1] + top_part_q[0];
+    ncs_scaled_q <= ncs_part_q[1] + ncs_part_q[0];
   end
 
   // pre-threshold and absolute threshold per root
@@ -163,13 +184,22 @@ module ykp_det
   );
 
   // a point is below when point * M * 256 < PRE_THRESH * total; the quotient is rounded up
-  // by an increment on the shifted product rather than an add across its whole width
-  assign pre_round = job_q.short_seq ?
-      (factor_product >> 16) + PreW'(factor_product[15:0] != '0) :
-      (factor_product >> 18) + PreW'(factor_product[17:0] != '0);
+  // by an increment on the shifted product, its low half a cycle before its high half
+  localparam int unsigned PreLowW = PreW / 2;
+
+  logic [PreW-1:0] pre_shift_q;
+  logic pre_up_q;
+  logic [PreLowW:0] pre_low_q;
+  logic [PreW-PreLowW-1:0] pre_high_q;
+
+  assign pre_round = {pre_high_q + (PreW - PreLowW)'(pre_low_q[PreLowW]), pre_low_q[PreLowW-1:0]};
 
   always_ff @(posedge clk) begin
     if (state_q == DetSetup) begin
+      pre_shift_q <= job_q.short_seq ? (factor_product >> 16) : (factor_product >> 18);
+      pre_up_q <= job_q.short_seq ? (factor_product[15:0] != '0) : (factor_product[17:0] != '0);
+      pre_low_q <= {1'b0, pre_shift_q[PreLowW-1:0]} + (PreLowW + 1)'(pre_up_q);
+      pre_high_q <= pre_shift_q[PreW-1:PreLowW];
       pre_scaled_q <= pre_round;
       limit_q <= (pre_scaled_q > PreW'(2 ** PdpW)) ? LimitW'(2 ** PdpW) : LimitW'(pre_scaled_q);
     end
@@ -399,7 +429,12 @@ module ykp_det
   end
 
   // noise, largest point and sum of the points below the pre-threshold
-  logic [PdpW:0] pair_sum_q;
+  localparam int unsigned NoiseLowW = PdpSumW / 2;
+  localparam int unsigned NoiseHighW = PdpSumW - NoiseLowW;
+  localparam int unsigned PointHighW = PdpW - NoiseLowW;
+
+  logic [NoiseLowW:0] pair_low_q;
+  logic [1:0][PointHighW-1:0] pair_high_parts_q;
   logic [1:0] pair_count_q;
   pdp_t pair_max_q;
   logic pair_valid_q;
@@ -418,24 +453,24 @@ module ykp_det
   end
 
   always_ff @(posedge clk) begin
-    pair_sum_q   <= (below[0] ? {1'b0, point_q[0]} : '0) + (below[1] ? {1'b0, point_q[1]} : '0);
+    pair_low_q <= (below[0] ? {1'b0, point_q[0][NoiseLowW-1:0]} : '0) +
+        (below[1] ? {1'b0, point_q[1][NoiseLowW-1:0]} : '0);
+    pair_high_parts_q[0] <= below[0] ? point_q[0][PdpW-1:NoiseLowW] : '0;
+    pair_high_parts_q[1] <= below[1] ? point_q[1][PdpW-1:NoiseLowW] : '0;
     pair_count_q <= {1'b0, below[0]} + {1'b0, below[1]};
     pair_max_q   <= (point_q[1] > point_q[0]) ? point_q[1] : point_q[0];
   end
 
-  // the noise sum in two halves: the carry of the low half joins the high half a cycle later,
+  // the noise sum in two halves: the carries of the low half join the high half a cycle later,
   // which the drain phase covers
-  localparam int unsigned NoiseLowW = PdpSumW / 2;
-  localparam int unsigned NoiseHighW = PdpSumW - NoiseLowW;
-
   logic [NoiseLowW:0] noise_low_next;
   logic [NoiseLowW-1:0] noise_low_q;
   logic [NoiseHighW-1:0] noise_high_q;
   logic noise_carry_q;
-  logic [PdpW-NoiseLowW:0] pair_high_q;
+  logic [PointHighW+1:0] pair_high_q;
   logic noise_high_en_q;
 
-  assign noise_low_next = {1'b0, noise_low_q} + (NoiseLowW + 1)'(pair_sum_q[NoiseLowW-1:0]);
+  assign noise_low_next = {1'b0, noise_low_q} + (NoiseLowW + 1)'(pair_low_q[NoiseLowW-1:0]);
   assign noise_sum_q = {noise_high_q, noise_low_q};
 
   always_ff @(posedge clk) begin
@@ -444,7 +479,8 @@ module ykp_det
   end
 
   always_ff @(posedge clk) begin
-    pair_high_q <= pair_sum_q[PdpW:NoiseLowW];
+    pair_high_q <= (PointHighW + 2)'(pair_high_parts_q[0]) + (PointHighW + 2)'(pair_high_parts_q[1]) +
+        (PointHighW + 2)'(pair_low_q[NoiseLowW]);
     if (state_q == DetSetup) begin
       noise_low_q <= '0;
       noise_carry_q <= 1'b0;

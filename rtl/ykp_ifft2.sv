@@ -16,7 +16,7 @@ module ykp_ifft2 #(
     output logic [1:0][DataW-1:0] out_q
 );
 
-  localparam int unsigned TwiddleLat = 4;
+  localparam int unsigned TwiddleLat = 5;
 
   // first radix-2 stage across the two inputs
   logic signed [DataW-1:0] low_i;

@@ -26,7 +26,7 @@ module ykp_ifft2_twiddle #(
   localparam int unsigned SumW = ProdW + 1;
   localparam int unsigned FracW = TwW - 1;
   localparam int unsigned LogDelay = $clog2(PairDelay);
-  localparam int unsigned Stages = 4;
+  localparam int unsigned Stages = 5;
 
   // position in the transform
   logic [PosW-1:0] count_q;
@@ -124,34 +124,61 @@ module ykp_ifft2_twiddle #(
     data_q_q <= {data_q_q[Stages-3:0], in_q};
   end
 
-  // products, in three pieces of the twiddle to meet the clock
+  // products, in three pieces of the twiddle; each piece is formed from two halves of its
+  // digits over two cycles to meet the clock
   localparam int unsigned Pieces = 3;
   localparam int unsigned PieceW = 6;
   localparam int unsigned TopW = TwW - (Pieces - 1) * PieceW;
   localparam int unsigned PartW = DataW + PieceW + 1;
+  localparam int unsigned LowDigitsW = PieceW / 2;
+  localparam int unsigned TopLowW = TopW / 2;
 
   typedef logic [Pieces-1:0][PartW-1:0] parts_t;
 
-  function automatic parts_t product(input logic signed [DataW-1:0] x,
-                                     input logic signed [TwW-1:0] w);
+  typedef struct packed {
+    parts_t low;
+    parts_t high;
+  } halves_t;
+
+  function automatic halves_t half_products(input logic signed [DataW-1:0] x,
+                                            input logic signed [TwW-1:0] w);
+    halves_t half;
+    for (int p = 0; p < Pieces - 1; p++) begin
+      half.low[p] = PartW'(x) * PartW'($signed({1'b0, w[p*PieceW+:LowDigitsW]}));
+      half.high[p] = PartW'(x) * PartW'($signed({1'b0, w[p*PieceW+LowDigitsW+:PieceW-LowDigitsW]}));
+    end
+    half.low[Pieces-1] = PartW'(x) * PartW'($signed({1'b0, w[TwW-TopW+:TopLowW]}));
+    half.high[Pieces-1] = PartW'(x) * PartW'($signed(w[TwW-1-:TopW-TopLowW]));
+    return half;
+  endfunction
+
+  function automatic parts_t join_halves(input halves_t half);
     parts_t part;
     for (int p = 0; p < Pieces - 1; p++) begin
-      part[p] = PartW'(x) * PartW'($signed({1'b0, w[p*PieceW+:PieceW]}));
+      part[p] = half.low[p] + (half.high[p] << LowDigitsW);
     end
-    part[Pieces-1] = PartW'(x) * PartW'($signed(w[TwW-1-:TopW]));
+    part[Pieces-1] = half.low[Pieces-1] + (half.high[Pieces-1] << TopLowW);
     return part;
   endfunction
 
+  halves_t half_ii_q;
+  halves_t half_qq_q;
+  halves_t half_iq_q;
+  halves_t half_qi_q;
   parts_t prod_ii_q;
   parts_t prod_qq_q;
   parts_t prod_iq_q;
   parts_t prod_qi_q;
 
   always_ff @(posedge clk) begin
-    prod_ii_q <= product(data_i_q[0], tw_i_q);
-    prod_qq_q <= product(data_q_q[0], tw_q_q);
-    prod_iq_q <= product(data_i_q[0], tw_q_q);
-    prod_qi_q <= product(data_q_q[0], tw_i_q);
+    half_ii_q <= half_products(data_i_q[0], tw_i_q);
+    half_qq_q <= half_products(data_q_q[0], tw_q_q);
+    half_iq_q <= half_products(data_i_q[0], tw_q_q);
+    half_qi_q <= half_products(data_q_q[0], tw_i_q);
+    prod_ii_q <= join_halves(half_ii_q);
+    prod_qq_q <= join_halves(half_qq_q);
+    prod_iq_q <= join_halves(half_iq_q);
+    prod_qi_q <= join_halves(half_qi_q);
   end
 
   // sums below and above the rounding point; a negated term enters inverted with its +1 in

@@ -68,6 +68,15 @@ module ykp_pdp
     point_q <= {point_q[ReadLat-2:0], pt_point};
   end
 
+  // the target and mode of the read travel with it, so the adder selects from registers
+  logic [ReadLat-1:0][1:0] target_q;
+  logic [ReadLat-1:0] write_only_q;
+
+  always_ff @(posedge clk) begin
+    target_q <= {target_q[ReadLat-2:0], cmb_target};
+    write_only_q <= {write_only_q[ReadLat-2:0], ctx_write_only[pt_parity]};
+  end
+
   // add with saturation
   tag_t add_tag;
   logic add_write_only;
@@ -76,8 +85,8 @@ module ykp_pdp
   pdp_t [1:0] new_point;
 
   assign add_tag = tag_q[ReadLat-1];
-  assign add_write_only = ctx_write_only[add_tag.parity];
-  assign add_target = {ctx_cell[add_tag.parity], ctx_buf[add_tag.parity]};
+  assign add_write_only = write_only_q[ReadLat-1];
+  assign add_target = target_q[ReadLat-1];
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
