@@ -74,7 +74,7 @@ A point p reaches the group threshold when 256·p·C ≥ A·N, that is p ≥ (A/
 Windows
 ~~~~~~~
 
-Every window starts G points before its shift position, where G is the occasion's ``GUARD`` field (0 to 3, reset value 2), for both sequence lengths. This keeps a UE with a delay near zero, whose interpolated peak can fall in the point before its shift position, in its own window. The guard is applied as a rotation of the profile: the window partition, the window table, the peak search and the sidelobe rule below act on the rotated profile p'(m) = p((m − G) mod M), m = 0 to M−1, so rotated point m is PDP point (m − G) mod M. The pass reads rotated word w (rotated points w and w + M/2) from PDP word (w − G) mod M/2, with the two points of the word swapped when w < G. Noise, total, the largest point and the group threshold do not depend on the order of the points.
+Every window starts G points before its shift position, for both sequence lengths. G is the occasion's ``GUARD`` field (0 to 3, reset value 2), cut to max(0, floor(Q(Ncs)/16) − 1) when it is larger and Ncs ≥ 1, so that at least one point of delay range is left in every window (short Ncs 2 takes at most G = 2, short Ncs 1 and long Ncs 1 take G = 0, long Ncs 2 takes at most G = 1). This keeps a UE with a delay near zero, whose interpolated peak can fall in the point before its shift position, in its own window. The guard is applied as a rotation of the profile: the window partition, the window table, the peak search and the sidelobe rule below act on the rotated profile p'(m) = p((m − G) mod M), m = 0 to M−1, so rotated point m is PDP point (m − G) mod M. The pass reads rotated word w (rotated points w and w + M/2) from PDP word (w − G) mod M/2, with the two points of the word swapped when w < G. Noise, total, the largest point and the group threshold do not depend on the order of the points.
 
 For an occasion with cyclic shift Ncs, the shifts per root are S = floor(NZC/Ncs), computed by a restoring division of NZC by Ncs with one quotient bit per cycle, and S = 1 when Ncs = 0. The root at position r of the root list owns preambles r·S + v. Only windows v with r·S + v < 64 are tracked: W = 0 when r·S ≥ 64, otherwise W = min(S, 64 − r·S).
 
@@ -106,7 +106,7 @@ The guard sets the limits of the method. A point of the long sequence is 0.78 µ
    * - G
      - limit
    * - 0
-     - The window starts at the first point at or after the shift position, which can lie up to one point after it. A UE on shift v whose interpolated peak falls more than half a point before the window start is reported on shift v + 1 with a timing advance near the length of that window (long Ncs 26, shift 4, zero delay: preamble 5 with 31.7 points). Use only where the delay range matters more than UEs near zero delay.
+     - The window starts at the first point at or after the shift position, which can lie up to one point after it. A UE on shift v whose interpolated peak falls more than half a point before the window start is reported on shift v + 1 with a timing advance near the length of that window (long Ncs 26, shift 4, zero delay: preamble 5 with 31.7 points). The point before a UE at zero delay falls in window v + 1, 4.7 dB (short) or 13.6 dB (long) below the UE, and can hide a weaker UE of that window. Use only where the delay range matters more than UEs near zero delay.
    * - 1
      - A UE at zero delay has its peak in its own window. The points before it lie in window v + 1 (at one point 4.7 dB below the peak for the short sequence and 13.6 dB for the long one) and are rejected by the sidelobe rule. The delay range shrinks by 0.78 µs (long) or 0.52 µs (short).
    * - 2
@@ -117,7 +117,7 @@ The guard sets the limits of the method. A point of the long sequence is 0.78 µ
 For every G:
 
 - A UE on shift v ≥ 1 whose delay exceeds Ncs·M/NZC − G points is reported on shift v − 1 with a timing advance near 0. A UE on shift 0 beyond that delay falls in the points that no tracked window holds and is not reported. With Ncs 0 a delay beyond M − G points is reported with a timing advance of 0.
-- With Ncs·M/NZC below G + 1 points (for G = 2 long Ncs 1 and 2 and short Ncs 1, which the configuration tables do not use) a UE at zero delay can be reported on the neighbouring shift or not at all.
+- Where the guard is cut (windows shorter than G + 1 whole points, which the configuration tables do not use), the limits of the smaller guard apply. Short Ncs 1 and long Ncs 1 run with G = 0.
 
 Window decision
 ~~~~~~~~~~~~~~~
@@ -126,7 +126,9 @@ Let q be the peak of window v, at point n, with the occasion's exponent e (``roo
 
 1. q reaches the group threshold: 256·q·C ≥ A·N.
 2. q reaches the absolute threshold B (the 32-bit ``THRESH_B``): q·2^e ≥ B. For e ≥ 0 this is evaluated as q ≥ ceil(B / 2^e); for e < 0 as q ≥ B·2^(−e), which no point reaches once B·2^(−e) ≥ 2^32.
-3. q is not a sidelobe. The neighbour windows of v are v−1 and v+1, where window 0 has the neighbours 1 and W−1, and window W−1 the neighbours W−2 and 0 (with W = 1 the only neighbour is window 0 itself, with W = 2 both neighbours are the other window). A neighbour window with peak q' at point n' rejects q when q' > q and 2^8·T·q < E(d)·q', with d = min(abs(n − n'), M − abs(n − n')) the cyclic distance, E the sidelobe envelope below and T the tolerance of the root. T is min(2^16 − 1, floor(2^20 / S)) for the ``SIDELOBE`` field S (unsigned 8.8), computed during the set-up by a restoring division with one quotient bit per cycle, so T/2^12 approximates 1/S. With S = 0 no window is rejected, and neither with W = 1 (and so with Ncs = 0).
+3. q is not a sidelobe. Window v is tested against three windows: its neighbours v−1 and v+1, where window 0 has the neighbours W−1 and 1 and window W−1 the neighbours W−2 and 0 (with W = 1 the only neighbour is window 0 itself, with W = 2 both neighbours are the other window), and the strongest window of the root other than v. A window w with peak q' at point n' rejects q when w is stronger than v and 2^8·T·q < E(d)·q', with d = min(abs(n − n'), M − abs(n − n')) the cyclic distance, E the sidelobe envelope below and T the tolerance of the root. Window w is stronger than v when q' > q, or q' = q and w < v, so of two equal peaks one point apart only the lower window can be reported. T is min(2^16 − 1, floor(2^20 / S)) for the ``SIDELOBE`` field S (unsigned 8.8), computed after the accept by a restoring division with one quotient bit per cycle, so T/2^12 approximates 1/S. With S = 0 no window is rejected, and neither with W = 1 (and so with Ncs = 0).
+
+The strongest window is found during the noise phase from the two strongest window peaks that each lane of the pass has written (a window across point M/2 has a part in each lane and counts once, with its larger part). The test therefore costs no cycles and is bounded per root, whatever the number of windows within reach of a strong UE.
 
 Windows are evaluated in increasing v, so the records of a root are in increasing preamble index.
 
@@ -166,7 +168,7 @@ and E(d) = min(2^20 − 1, floor(2^20·L(d) + 1/2)) is its unsigned 0.20 value, 
 
 S is the margin above the envelope: a weaker window peak is rejected when it is below S·L(d) times the stronger one. S = 1.0 (``0x0100``) rejects only what lies at or under the envelope, and the reset value 10.0 (``0x0A00``) leaves 10 dB for noise and multipath on a sidelobe. A real UE in a neighbour window is therefore lost only when it is weaker than the stronger UE by more than the envelope at their distance less the margin, for example at long d = 140 only below −39.9 dB, and at d = 4 below −9.9 dB (long) or −6.8 dB (short). Because the envelope falls with distance, only windows close to a strong peak lose anything.
 
-The rule compares a window only with its two neighbour windows. With short windows (short Ncs 2 to 4) the sidelobes of a strong UE reach the windows two and three shifts away (−17 to −21 dB), where no rule rejects them.
+The sidelobes of the strongest UE are tested in every window. Those of a weaker UE are tested only in its neighbour windows, so with short windows (short Ncs 2 to 4) a second strong UE can still leave a phantom two or three shifts away (−17 to −21 dB). Sidelobes of two UEs that add in phase can exceed the envelope of either by up to 6 dB, which the reset margin covers.
 
 Timing advance
 ~~~~~~~~~~~~~~

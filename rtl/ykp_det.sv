@@ -49,7 +49,7 @@ module ykp_det
   logic [ThreshBW-1:0] thresh_b_q;
   logic [FactorW-1:0] sidelobe_q;
   logic [FactorW-1:0] pre_thresh_q;
-  logic [GuardW-1:0] guard_q;
+  logic [GuardW-1:0] guard_cfg_q;
   logic [TagW-1:0] tag_q;
   subframe_t subframe_q;
 
@@ -68,7 +68,7 @@ module ykp_det
       thresh_b_q <= accept_cfg.thresh_b;
       sidelobe_q <= accept_cfg.sidelobe;
       pre_thresh_q <= accept_cfg.pre_thresh;
-      guard_q <= accept_cfg.guard;
+      guard_cfg_q <= accept_cfg.guard;
       tag_q <= accept_cfg.tag;
       subframe_q <= accept_cfg.start_subframe;
     end
@@ -80,11 +80,6 @@ module ykp_det
 
   assign nzc = job_q.short_seq ? NzcW'(NzcShort) : NzcW'(NzcLong);
   assign half_points = job_q.short_seq ? BoundW'(FftShort / 2) : BoundW'(FftLong / 2);
-
-  // first word of the pass, the guard before the end of the buffer
-  logic [WordAddrW-1:0] guard_word;
-
-  assign guard_word = (guard_q == '0) ? '0 : WordAddrW'(half_points - BoundW'(guard_q));
 
   // shifts per root, floor(nzc / ncs), one quotient bit per cycle
   logic [NzcW-1:0] shift_rem_q;
@@ -146,6 +141,26 @@ module ykp_det
   endfunction
   assign ncs_sixteenth = SixteenthW'((ncs_scaled_q + ScaledW'(2048)) >> 12);
   assign ncs_bound = BoundW'((ncs_sixteenth + SixteenthW'(15)) >> 4);
+
+  // the guard is cut to one point less than the whole points of a window, so that a UE at
+  // zero delay still lands in its own window at short Ncs
+  localparam int unsigned NcsPointsW = SixteenthW - 4;
+
+  logic [NcsPointsW-1:0] ncs_points;
+  logic [GuardW-1:0] guard_q;
+
+  assign ncs_points = ncs_sixteenth[SixteenthW-1:4];
+
+  always_ff @(posedge clk) begin
+    if (ncs_q == '0 || ncs_points > NcsPointsW'(guard_cfg_q)) guard_q <= guard_cfg_q;
+    else if (ncs_points == '0) guard_q <= '0;
+    else guard_q <= GuardW'(ncs_points - 1'b1);
+  end
+
+  // first word of the pass, the guard before the end of the buffer
+  logic [WordAddrW-1:0] guard_word;
+
+  assign guard_word = (guard_q == '0) ? '0 : WordAddrW'(half_points - BoundW'(guard_q));
 
   always_ff @(posedge clk) begin
     base_q <= BaseW'(job_q.root_pos * shifts);
@@ -273,6 +288,7 @@ module ykp_det
   logic [WindowW-1:0] table_rd_addr;
   window_t [1:0] table_rd_data;
   logic [1:0][MaxWindows-1:0] table_valid;
+  strong_t [1:0][1:0] lane_strongest;
 
   assign lane_init = (state_q == DetSetup) && (step_q == StepW'(SetupCycles - 1));
   assign seek_step = (state_q == DetSeek) && (lane_bound[1] <= half_points);
@@ -298,7 +314,8 @@ module ykp_det
         .table_rd_en(table_rd_en),
         .table_rd_addr(table_rd_addr),
         .table_rd_data(table_rd_data[lane]),
-        .table_valid(table_valid[lane])
+        .table_valid(table_valid[lane]),
+        .strongest(lane_strongest[lane])
     );
   end
 
@@ -569,6 +586,45 @@ module ykp_det
     if (state_q == DetNoise && noise_last) noise_q <= (noise_count_q == '0) ? '0 : quot_q;
   end
 
+  // the root's two strongest windows from the four lane candidates, one per cycle; the window
+  // across M/2 can come from both lanes and keeps its larger part
+  localparam int unsigned RankFirst = 1;
+  localparam int unsigned RankSteps = 4;
+
+  strong_t [1:0] strongest_q;
+  strong_t candidate;
+  strong_t joined;
+  logic [1:0] rank_step;
+  logic rank_en;
+
+  assign rank_en = (state_q == DetNoise) && (step_q >= StepW'(RankFirst)) &&
+      (step_q < StepW'(RankFirst + RankSteps));
+  assign rank_step = 2'(step_q - StepW'(RankFirst));
+  assign candidate = lane_strongest[rank_step[1]][rank_step[0]];
+  assign joined = (candidate.rank.peak > strongest_q[1].rank.peak) ? candidate : strongest_q[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == DetSetup) begin
+      strongest_q <= '0;
+    end else if (rank_en && candidate.rank.valid) begin
+      if (strongest_q[0].rank.valid && candidate.rank.index == strongest_q[0].rank.index) begin
+        if (candidate.rank.peak > strongest_q[0].rank.peak) strongest_q[0] <= candidate;
+      end else if (strongest_q[1].rank.valid && candidate.rank.index == strongest_q[1].rank.index) begin
+        if (stronger(joined.rank, strongest_q[0].rank)) begin
+          strongest_q[0] <= joined;
+          strongest_q[1] <= strongest_q[0];
+        end else begin
+          strongest_q[1] <= joined;
+        end
+      end else if (stronger(candidate.rank, strongest_q[0].rank)) begin
+        strongest_q[0] <= candidate;
+        strongest_q[1] <= strongest_q[0];
+      end else if (stronger(candidate.rank, strongest_q[1].rank)) begin
+        strongest_q[1] <= candidate;
+      end
+    end
+  end
+
   // group threshold on the largest point
   logic [GroupW-1:0] group_product;
 
@@ -704,6 +760,8 @@ module ykp_det
       .tolerance(tolerance),
       .sidelobe_off(sidelobe_q == '0),
       .guard(guard_q),
+      .windows(windows_q),
+      .strongest(strongest_q),
       .in_valid(ev_valid_q),
       .in_index(ev_index_q),
       .in_window(ev_window_q),

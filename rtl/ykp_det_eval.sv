@@ -13,6 +13,8 @@ module ykp_det_eval
     input logic [FactorW-1:0] tolerance,
     input logic sidelobe_off,
     input logic [GuardW-1:0] guard,
+    input logic [WindowCountW-1:0] windows,
+    input strong_t [1:0] strongest,
 
     // one window and the peaks of its two neighbours
     input logic in_valid,
@@ -81,10 +83,37 @@ module ykp_det_eval
       .product(sidelobe_product)
   );
 
-  // neighbour strength and cyclic distance
-  logic [1:0] stronger_s1;
-  logic [1:0][DistW-1:0] gap_s1;
-  pdp_t [1:0] neighbour_s1;
+  // the windows each peak is tested against: the two neighbours and the strongest other window
+  localparam int unsigned Sides = 3;
+
+  rank_t own;
+  strong_t [Sides-1:0] other;
+  logic [WindowW-1:0] last_index;
+
+  assign last_index = WindowW'(windows - 1'b1);
+  assign own = '{valid: 1'b1, peak: in_window.peak, index: in_index};
+  assign other[0] = '{
+          rank: '{
+              valid: 1'b1,
+              peak: in_low_peak,
+              index: (in_index == '0) ? last_index : in_index - 1'b1
+          },
+          position: in_low_position
+      };
+  assign other[1] = '{
+          rank: '{
+              valid: 1'b1,
+              peak: in_high_peak,
+              index: (in_index == last_index) ? '0 : in_index + 1'b1
+          },
+          position: in_high_position
+      };
+  assign other[2] = (strongest[0].rank.index == in_index) ? strongest[1] : strongest[0];
+
+  // strength and cyclic distance
+  logic [Sides-1:0] stronger_s1;
+  logic [Sides-1:0][DistW-1:0] gap_s1;
+  pdp_t [Sides-1:0] neighbour_s1;
   logic above_b_s1;
   logic [DistW-1:0] point_count;
 
@@ -95,20 +124,19 @@ module ykp_det_eval
   endfunction
 
   always_ff @(posedge clk) begin
-    stronger_s1[0] <= (in_low_peak > in_window.peak);
-    stronger_s1[1] <= (in_high_peak > in_window.peak);
-    gap_s1[0] <= gap(in_window.position, in_low_position);
-    gap_s1[1] <= gap(in_window.position, in_high_position);
-    neighbour_s1[0] <= in_low_peak;
-    neighbour_s1[1] <= in_high_peak;
+    for (int side = 0; side < Sides; side++) begin
+      stronger_s1[side] <= stronger(other[side].rank, own);
+      gap_s1[side] <= gap(in_window.position, other[side].position);
+      neighbour_s1[side] <= other[side].rank.peak;
+    end
     above_b_s1 <= ({1'b0, in_window.peak} >= thresh_b_level);
   end
 
-  // envelope at the distance of each neighbour peak, times that peak
-  logic [1:0][EnvelopeProdW-1:0] envelope_product;
-  logic [1:0] stronger_s7;
+  // envelope at the distance of each stronger peak, times that peak
+  logic [Sides-1:0][EnvelopeProdW-1:0] envelope_product;
+  logic [Sides-1:0] stronger_s7;
 
-  for (genvar side = 0; side < 2; side++) begin : g_side
+  for (genvar side = 0; side < Sides; side++) begin : g_side
     logic [DistW-1:0] wrapped;
     logic [DistW-2:0] distance_s2;
     logic [EnvelopeW-1:0] envelope;
@@ -137,7 +165,8 @@ module ykp_det_eval
 
     ykp_det_mult #(
         .AW(EnvelopeW),
-        .BW(PdpW)
+        .BW(PdpW),
+        .PieceW(4)
     ) u_envelope_mult (
         .clk(clk),
         .a(envelope_s3),
@@ -177,24 +206,24 @@ module ykp_det_eval
   localparam int unsigned PieceW = CompareW / 3;
 
   logic [CompareW-1:0] own_limit;
-  logic [1:0][2:0] less_s8;
-  logic [1:0][2:0] equal_s8;
-  logic [1:0] stronger_s8;
-  logic [1:0] reject_s9;
+  logic [Sides-1:0][2:0] less_s8;
+  logic [Sides-1:0][2:0] equal_s8;
+  logic [Sides-1:0] stronger_s8;
+  logic [Sides-1:0] reject_s9;
 
   assign own_limit = {sidelobe_s7, (EnvelopeFracW - ToleranceFracW)'(0)};
 
   always_ff @(posedge clk) begin
-    for (int side = 0; side < 2; side++) begin
-      logic [CompareW-1:0] other;
-      other = CompareW'(envelope_product[side]);
+    for (int side = 0; side < Sides; side++) begin
+      logic [CompareW-1:0] limit;
+      limit = CompareW'(envelope_product[side]);
       for (int p = 0; p < 3; p++) begin
         if (p < 2) begin
-          less_s8[side][p]  <= own_limit[p*PieceW+:PieceW] < other[p*PieceW+:PieceW];
-          equal_s8[side][p] <= own_limit[p*PieceW+:PieceW] == other[p*PieceW+:PieceW];
+          less_s8[side][p]  <= own_limit[p*PieceW+:PieceW] < limit[p*PieceW+:PieceW];
+          equal_s8[side][p] <= own_limit[p*PieceW+:PieceW] == limit[p*PieceW+:PieceW];
         end else begin
-          less_s8[side][p]  <= own_limit[CompareW-1:2*PieceW] < other[CompareW-1:2*PieceW];
-          equal_s8[side][p] <= own_limit[CompareW-1:2*PieceW] == other[CompareW-1:2*PieceW];
+          less_s8[side][p]  <= own_limit[CompareW-1:2*PieceW] < limit[CompareW-1:2*PieceW];
+          equal_s8[side][p] <= own_limit[CompareW-1:2*PieceW] == limit[CompareW-1:2*PieceW];
         end
       end
       stronger_s8[side] <= stronger_s7[side];
@@ -207,7 +236,7 @@ module ykp_det_eval
   logic [Lat-DetectLat-2:0] detect_q;
 
   always_ff @(posedge clk) begin
-    detect_s10 <= above_a_q[3] && above_b_q[7] && (reject_s9 == 2'b00);
+    detect_s10 <= above_a_q[3] && above_b_q[7] && (reject_s9 == '0);
     detect_q   <= {detect_q[Lat-DetectLat-3:0], detect_s10};
   end
 

@@ -27,7 +27,10 @@ module ykp_det_lane
     input logic table_rd_en,
     input logic [WindowW-1:0] table_rd_addr,
     output window_t table_rd_data,
-    output logic [MaxWindows-1:0] table_valid
+    output logic [MaxWindows-1:0] table_valid,
+
+    // the two strongest window peaks written
+    output strong_t [1:0] strongest
 );
 
   localparam logic [BoundW-1:0] NoBound = '1;
@@ -138,6 +141,27 @@ module ykp_det_lane
   end
 
   assign table_valid = table_valid_q;
+
+  // strongest window peaks of the lane
+  strong_t written;
+
+  assign written = '{
+          rank: '{valid: 1'b1, peak: peak_q.peak, index: cur_index_q},
+          position: peak_q.position
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      strongest <= '0;
+    end else if (table_write) begin
+      if (stronger(written.rank, strongest[0].rank)) begin
+        strongest[0] <= written;
+        strongest[1] <= strongest[0];
+      end else if (stronger(written.rank, strongest[1].rank)) begin
+        strongest[1] <= written;
+      end
+    end
+  end
 
   ykp_ram_2p #(
       .Depth(MaxWindows),

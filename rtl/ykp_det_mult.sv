@@ -1,6 +1,7 @@
 module ykp_det_mult #(
     parameter int unsigned AW = 16,
-    parameter int unsigned BW = 32
+    parameter int unsigned BW = 32,
+    parameter int unsigned PieceW = 8
 ) (
     input logic clk,
     input logic [AW-1:0] a,
@@ -8,7 +9,6 @@ module ykp_det_mult #(
     output logic [AW+BW-1:0] product
 );
 
-  localparam int unsigned PieceW = 8;
   localparam int unsigned Pieces = (BW + PieceW - 1) / PieceW;
   localparam int unsigned ProdW = AW + BW;
   localparam int unsigned PartW = AW + PieceW;

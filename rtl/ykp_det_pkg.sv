@@ -36,4 +36,21 @@ package ykp_det_pkg;
 
   localparam int unsigned WindowEntryW = $bits(window_t);
 
+  // one of the root's two strongest window peaks
+  typedef struct packed {
+    logic valid;
+    pdp_t peak;
+    logic [WindowW-1:0] index;
+  } rank_t;
+
+  typedef struct packed {
+    rank_t rank;
+    logic [PointW-1:0] position;
+  } strong_t;
+
+  // a larger peak is stronger, and of equal peaks the one of the lower window
+  function automatic logic stronger(input rank_t a, input rank_t b);
+    return a.valid && (!b.valid || a.peak > b.peak || (a.peak == b.peak && a.index < b.index));
+  endfunction
+
 endpackage

@@ -161,24 +161,80 @@ module ykp_ifft2_twiddle #(
     return part;
   endfunction
 
-  halves_t half_ii_q;
-  halves_t half_qq_q;
-  halves_t half_iq_q;
-  halves_t half_qi_q;
   parts_t prod_ii_q;
   parts_t prod_qq_q;
   parts_t prod_iq_q;
   parts_t prod_qi_q;
 
-  always_ff @(posedge clk) begin
-    half_ii_q <= half_products(data_i_q[0], tw_i_q);
-    half_qq_q <= half_products(data_q_q[0], tw_q_q);
-    half_iq_q <= half_products(data_i_q[0], tw_q_q);
-    half_qi_q <= half_products(data_q_q[0], tw_i_q);
-    prod_ii_q <= join_halves(half_ii_q);
-    prod_qq_q <= join_halves(half_qq_q);
-    prod_iq_q <= join_halves(half_iq_q);
-    prod_qi_q <= join_halves(half_qi_q);
+  if (PairDelay == 4 && !Cross) begin : g_eighth
+    // only the magnitudes C[0], C[128] and 0 occur here, so the data is multiplied by the two
+    // constants and the product chosen a cycle later, which keeps the twiddle off the multipliers
+    logic [TwW-1:0] full_value;
+    logic [TwW-1:0] diagonal_value;
+    logic [1:0] pick_i;
+    logic [1:0] pick_q;
+    logic [1:0] pick_i_q;
+    logic [1:0] pick_q_q;
+    logic [1:0] pick_i_a_q;
+    logic [1:0] pick_q_a_q;
+    halves_t full_i_q;
+    halves_t full_q_q;
+    halves_t diagonal_i_q;
+    halves_t diagonal_q_q;
+
+    ykp_ifft2_rom u_full (
+        .addr (RomAddrW'(0)),
+        .value(full_value)
+    );
+
+    ykp_ifft2_rom u_diagonal (
+        .addr (RomAddrW'(128)),
+        .value(diagonal_value)
+    );
+
+    function automatic parts_t choose(input logic [1:0] pick, input halves_t full,
+                                      input halves_t diagonal);
+      if (pick[1]) return '0;
+      return join_halves(pick[0] ? diagonal : full);
+    endfunction
+
+    // pick 0 full scale, 1 diagonal, 2 zero
+    assign pick_i = (cos_addr == '0) ? (swap ? 2'd2 : 2'd0) : 2'd1;
+    assign pick_q = (cos_addr == '0) ? (swap ? 2'd0 : 2'd2) : 2'd1;
+
+    always_ff @(posedge clk) begin
+      pick_i_q <= pick_i;
+      pick_q_q <= pick_q;
+      pick_i_a_q <= pick_i_q;
+      pick_q_a_q <= pick_q_q;
+      full_i_q <= half_products(data_i_q[0], $signed(full_value));
+      full_q_q <= half_products(data_q_q[0], $signed(full_value));
+      diagonal_i_q <= half_products(data_i_q[0], $signed(diagonal_value));
+      diagonal_q_q <= half_products(data_q_q[0], $signed(diagonal_value));
+      prod_ii_q <= choose(pick_i_a_q, full_i_q, diagonal_i_q);
+      prod_qq_q <= choose(pick_q_a_q, full_q_q, diagonal_q_q);
+      prod_iq_q <= choose(pick_q_a_q, full_i_q, diagonal_i_q);
+      prod_qi_q <= choose(pick_i_a_q, full_q_q, diagonal_q_q);
+    end
+
+    logic unused_twiddle;
+    assign unused_twiddle = ^{tw_i_q, tw_q_q};
+  end else begin : g_general
+    halves_t half_ii_q;
+    halves_t half_qq_q;
+    halves_t half_iq_q;
+    halves_t half_qi_q;
+
+    always_ff @(posedge clk) begin
+      half_ii_q <= half_products(data_i_q[0], tw_i_q);
+      half_qq_q <= half_products(data_q_q[0], tw_q_q);
+      half_iq_q <= half_products(data_i_q[0], tw_q_q);
+      half_qi_q <= half_products(data_q_q[0], tw_i_q);
+      prod_ii_q <= join_halves(half_ii_q);
+      prod_qq_q <= join_halves(half_qq_q);
+      prod_iq_q <= join_halves(half_iq_q);
+      prod_qi_q <= join_halves(half_qi_q);
+    end
   end
 
   // sums below and above the rounding point; a negated term enters inverted with its +1 in

@@ -77,22 +77,35 @@ module ykp_pdp
     write_only_q <= {write_only_q[ReadLat-2:0], ctx_write_only[pt_parity]};
   end
 
-  // add with saturation
-  tag_t add_tag;
-  logic add_write_only;
+  // the old points of the selected buffer are registered before the add
   logic [1:0] add_target;
   pdp_t [1:0] old_point;
-  pdp_t [1:0] new_point;
+  tag_t add_tag;
+  logic add_write_only;
+  pdp_t [1:0] add_old_q;
+  pdp_t [1:0] add_point_q;
 
-  assign add_tag = tag_q[ReadLat-1];
-  assign add_write_only = write_only_q[ReadLat-1];
   assign add_target = target_q[ReadLat-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) add_tag <= '0;
+    else add_tag <= tag_q[ReadLat-1];
+  end
+
+  always_ff @(posedge clk) begin
+    add_write_only <= write_only_q[ReadLat-1];
+    add_old_q <= old_point;
+    add_point_q <= point_q[ReadLat-1];
+  end
+
+  // add with saturation
+  pdp_t [1:0] new_point;
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       logic [PdpW:0] total;
-      total = {1'b0, point_q[ReadLat-1][h]} + {1'b0, old_point[h]};
-      if (add_write_only) new_point[h] = point_q[ReadLat-1][h];
+      total = {1'b0, add_point_q[h]} + {1'b0, add_old_q[h]};
+      if (add_write_only) new_point[h] = add_point_q[h];
       else new_point[h] = total[PdpW] ? {PdpW{1'b1}} : total[PdpW-1:0];
     end
   end

@@ -10,6 +10,8 @@ module ykp_det_chk
     ykp_rec_if.det rec,
     input pdp_done_t job_q,
     input logic [GuardW-1:0] guard_q,
+    input logic [GuardW-1:0] guard_cfg_q,
+    input strong_t [1:0] strongest_q,
     input logic [WindowCountW-1:0] windows_q,
     input logic lane_init
 );
@@ -141,13 +143,23 @@ module ykp_det_chk
   assert property (@(posedge clk) disable iff (!rst_n) pdp_rd.en |-> $stable(guard_q))
   else $error("guard changed during a pass");
 
+  assert property (@(posedge clk) disable iff (!rst_n) pdp_rd.en |-> guard_q <= guard_cfg_q)
+  else $error("guard above its register field");
+
+  // the two strongest windows are distinct and in order
+  assert property (@(posedge clk) disable iff (!rst_n)
+      strongest_q[1].rank.valid |-> strongest_q[0].rank.valid &&
+      strongest_q[0].rank.index != strongest_q[1].rank.index &&
+      stronger(strongest_q[0].rank, strongest_q[1].rank))
+  else $error("strongest windows out of order");
+
   // cycle budget per long root
   assert property (@(posedge clk) disable iff (!rst_n)
       busy_q && root_q && !job_q.short_seq |-> root_cycles_q < CycleW'(RootLimit))
   else $error("root took more than %0d cycles", RootLimit);
 
   logic unused_job;
-  assign unused_job = ^job_q;
+  assign unused_job = ^{job_q, strongest_q[0].position, strongest_q[1].position};
 
 endmodule
 
