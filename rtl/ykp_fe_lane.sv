@@ -3,32 +3,41 @@ module ykp_fe_lane
 #(
     parameter int unsigned Lane = 0
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  tvalid,
-    input  logic [     CplxW-1:0] tdata,
-    input  logic [    TuserW-1:0] tuser,
-    output logic                  lane_error,
-    output logic                  beat_valid,
-    output logic                  beat_ctx,
-    output logic                  beat_marker,
-    input  logic                  feed,
-    input  logic                  feed_first,
-    input  logic [    PhaseW-1:0] feed_freq,
-    input  logic                  feed_short,
-    input  logic [           1:0] keep,
-    input  logic                  flush,
-    input  logic                  cap_short,
-    input  logic                  cap_two_reps,
-    output logic                  wr_valid,
-    output logic                  wr_rep,
-    output logic                  wr_bank,
-    output logic [ BankAddrW-1:0] wr_addr,
-    output logic [     WordW-1:0] wr_data,
-    output logic                  wr_last,
-    output logic [   SampleW-2:0] wr_peak,
-    output logic [EnergyLenW-1:0] wr_energy_len,
-    input  logic                  wr_pop
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   tvalid,
+    input  logic  [     CplxW-1:0] tdata,
+    input  logic  [    TuserW-1:0] tuser,
+    output logic                   lane_error,
+    output logic                   beat_valid,
+    output logic                   beat_ctx,
+    output logic                   beat_marker,
+    input  logic                   feed,
+    input  logic                   feed_first,
+    input  logic  [    PhaseW-1:0] feed_freq,
+    input  logic                   feed_short,
+    input  logic  [           1:0] keep,
+    input  logic                   flush,
+    input  logic                   cap_short,
+    input  logic                   cap_two_reps,
+    output logic                   mix_valid,
+    output logic                   mix_ctx,
+    output logic                   mix_first,
+    output logic                   mix_short,
+    output cplx_t                  mix_data,
+    input  logic                   dec_valid,
+    input  logic                   dec_ctx,
+    input  logic                   dec_first,
+    input  cplx_t                  dec_data,
+    output logic                   wr_valid,
+    output logic                   wr_rep,
+    output logic                   wr_bank,
+    output logic  [ BankAddrW-1:0] wr_addr,
+    output logic  [     WordW-1:0] wr_data,
+    output logic                   wr_last,
+    output logic  [   SampleW-2:0] wr_peak,
+    output logic  [EnergyLenW-1:0] wr_energy_len,
+    input  logic                   wr_pop
 );
 
   localparam int unsigned Contexts = 2;
@@ -99,13 +108,7 @@ module ykp_fe_lane
     feed_data_q  <= beat_data_q;
   end
 
-  // mixer
-  logic  mix_valid;
-  logic  mix_ctx;
-  logic  mix_first;
-  logic  mix_short;
-  cplx_t mix_data;
-
+  // mixer; the decimator is shared by the cell's two lanes
   ykp_nco u_nco (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -120,26 +123,6 @@ module ykp_fe_lane
       .out_first(mix_first),
       .out_short(mix_short),
       .out_data (mix_data)
-  );
-
-  // decimator
-  logic  dec_valid;
-  logic  dec_ctx;
-  logic  dec_first;
-  cplx_t dec_data;
-
-  ykp_decim u_decim (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mix_valid),
-      .in_ctx   (mix_ctx),
-      .in_first (mix_first),
-      .in_short (mix_short),
-      .in_data  (mix_data),
-      .out_valid(dec_valid),
-      .out_ctx  (dec_ctx),
-      .out_first(dec_first),
-      .out_data (dec_data)
   );
 
   // output index per context; the first outputs only fill the filters
@@ -206,25 +189,27 @@ module ykp_fe_lane
   end
 
   // block energy
-  // One multiplier squares I in the cycle of a kept sample and Q in the next. Kept samples
-  // come at least two cycles apart, because the final stage needs more than that per output.
+  // One multiplier squares I in the cycle of a kept sample and Q in the next, and each square
+  // is added in its own cycle. Kept samples come at least two cycles apart, because the final
+  // stage needs more than that per output.
   typedef struct packed {
     logic valid;
+    logic start;
     logic ctx;
     logic [KeptW-1:0] index;
     cplx_t data;
   } kept_t;
 
   kept_t delay_q[EnergyDelay];
+  logic kept_start;
   logic signed [SampleW-1:0] square_q_q;
   logic signed [SampleW-1:0] square_operand;
   logic signed [SquareW-1:0] square;
-  logic [SquareW-2:0] square_i_q;
   logic [EnergyW-1:0] energy_q[Contexts];
   logic [EnergyW-1:0] energy_base;
-  logic [PointW-1:0] delay_position;
   logic unused_square_sign;
 
+  assign kept_start = cap_short ? (kept_index_q[7:0] == '0) : (kept_index_q[PointW-1:0] == '0);
   assign square_operand = delay_q[0].valid ? square_q_q : kept_data_q.i;
 
   always_ff @(posedge clk) begin
@@ -241,10 +226,12 @@ module ykp_fe_lane
   end
 
   always_ff @(posedge clk) begin
+    delay_q[0].start <= kept_start;
     delay_q[0].ctx   <= kept_ctx_q;
     delay_q[0].index <= kept_index_q;
     delay_q[0].data  <= kept_data_q;
     for (int d = 1; d < EnergyDelay; d++) begin
+      delay_q[d].start <= delay_q[d-1].start;
       delay_q[d].ctx   <= delay_q[d-1].ctx;
       delay_q[d].index <= delay_q[d-1].index;
       delay_q[d].data  <= delay_q[d-1].data;
@@ -262,15 +249,15 @@ module ykp_fe_lane
       .product(square)
   );
 
-  // squares are never negative
+  // squares are never negative; I squared arrives with delay stage 1, Q squared with stage 2
   assign unused_square_sign = square[SquareW-1];
-  assign delay_position = cap_short ? {2'b00, delay_q[2].index[7:0]} : delay_q[2].index[PointW-1:0];
-  assign energy_base = (delay_position == '0) ? '0 : energy_q[delay_q[2].ctx];
+  assign energy_base = delay_q[1].start ? '0 : energy_q[delay_q[1].ctx];
 
   always_ff @(posedge clk) begin
-    square_i_q <= square[SquareW-2:0];
-    if (delay_q[2].valid) begin
-      energy_q[delay_q[2].ctx] <= energy_base + EnergyW'(square_i_q) + EnergyW'(square[SquareW-2:0]);
+    if (delay_q[1].valid) begin
+      energy_q[delay_q[1].ctx] <= energy_base + EnergyW'(square[SquareW-2:0]);
+    end else if (delay_q[2].valid) begin
+      energy_q[delay_q[2].ctx] <= energy_q[delay_q[2].ctx] + EnergyW'(square[SquareW-2:0]);
     end
   end
 
@@ -310,8 +297,7 @@ module ykp_fe_lane
   assign late_valid = late.valid && !flush;
   assign position = cap_short ? {2'b00, late.index[7:0]} : late.index[PointW-1:0];
   assign sample_mag = magnitude(late.data);
-  assign peak_next = (position == '0) || (sample_mag > peak_q[late.ctx]) ?
-      sample_mag : peak_q[late.ctx];
+  assign peak_next = late.start || (sample_mag > peak_q[late.ctx]) ? sample_mag : peak_q[late.ctx];
   assign push = late_valid && position[0];
   assign wr_rep_in = !cap_short && late.index[KeptW-1];
   assign wr_addr_in = {LaneAntHigh, position[PointW-1:1]};
