@@ -286,10 +286,9 @@ module ykp_fft
         lengths_q[a] <= queue_head[pick].job.energy_len[a];
       end
     end
-    if (ctx_push) begin
-      feed_shift_q <= shifts_q[antenna_q];
+    if (ctx_push) feed_shift_q <= shifts_q[antenna_q];
+    if (ctx_push)
       feed_halvings_q <= halvings(lengths_q[antenna_q], shifts_q[antenna_q], job_q.short_seq);
-    end
   end
 
   // a bank is written until the last spectrum word of its antenna
