@@ -29,10 +29,10 @@ module ykp_fft_bf
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [SampleW-1:0] sample_t;
 
-  // a + b or a - b, halved with ties to even when asked. The halved value is
-  // (c + c[1]) / 2 for the exact c; it is formed from the halved operands and a
-  // small correction found from their two low bits, so that no increment
-  // follows the carry chain.
+  // a + b or a - b, halved with ties to even when asked. the halved value is
+  // (c + c[1]) / 2 for the exact c, formed from the halved operands and a
+  // correction of 0 to 2 found from their two low bits, so that no increment
+  // follows the carry chain
   function automatic sum_t combine(input sample_t a, input sample_t b, input logic subtract,
                                    input logic halve);
     sample_t operand;
@@ -86,16 +86,17 @@ module ykp_fft_bf
   logic signed [SampleW-1:0] other_q;
 
   // position of the next input in the frame
-  always_ff @(posedge clk) begin
-    if (!rst_n) count_q <= '0;
-    else if (in_valid) count_q <= (in_first ? PointW'(0) : count_q) + 1'b1;
-  end
-
-  // Run control comes from registered copies of the count bits, not from in_first, to keep
-  // the frame start off the datapath. Frames are whole, so the count is at a run boundary
-  // whenever in_first arrives.
   logic [PointW-1:0] count_next;
   assign count_next = (in_first ? PointW'(0) : count_q) + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) count_q <= '0;
+    else if (in_valid) count_q <= count_next;
+  end
+
+  // run control comes from registered copies of the count bits, not from
+  // in_first, to keep the frame start off the datapath. frames are whole, so
+  // the count is at a run boundary whenever in_first arrives
 
   always_ff @(posedge clk) begin
     if (!rst_n) second_q <= '0;

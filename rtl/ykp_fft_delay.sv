@@ -48,9 +48,9 @@ module ykp_fft_delay #(
     );
 
   end else if (Delay > 2) begin : g_staged
-    // The input is registered so that the fan-out to every entry does not
+    // the input is registered so that the fan-out to every entry does not
     // follow the butterfly, and the read runs two entries ahead to make up
-    // for it.
+    // for it
     logic [Width-1:0] entry_q  [Delay];
     logic [ PtrW-1:0] ptr_q;
     logic [Width-1:0] in_q;
