@@ -78,7 +78,7 @@ When the transform is free to start a job, it takes the head of one queue:
 
 A job is started only while fewer than two jobs are started and not yet reported on ``ykp_fft_done_if``, so a scheduler that holds ``done.ready`` low stalls the transform after two jobs.
 
-The four antennas of a job are transformed in order 0, 1, 2, 3. For antenna a the unit reads bank a mod 2, words 512·(a div 2) to 512·(a div 2) + M/2 − 1, one word every second cycle, and feeds the two samples of each word (low half first) to the core in consecutive cycles. The spectrum is written back to the same words of the same bank. An antenna is started only when the previous antenna on its bank has written its last word. This lets each bank see only reads or only writes at any time, and it overlaps the read of antenna a + 1 with the write of antenna a. In steady state antennas start 1,024 and 1,065 cycles apart in turn at M = 1,024 (4,178 cycles per job) and 262 and 283 cycles apart at M = 256. A job starts as soon as the previous job has read its last word, so jobs overlap. When the banks are free, the spectra of a 1,024-point job are complete about 5,200 cycles after the job starts. A 256-point job that follows a 1,024-point job waits until the last 1,024-point block has left the first stage pair of the core, about 780 cycles more.
+The four antennas of a job are transformed in order 0, 1, 2, 3. For antenna a the unit reads bank a mod 2, words 512·(a div 2) to 512·(a div 2) + M/2 − 1, one word every second cycle, and feeds the two samples of each word (low half first) to the core in consecutive cycles. The spectrum is written back to the same words of the same bank. An antenna is started only when the previous antenna on its bank has written its last word. This lets each bank see only reads or only writes at any time, and it overlaps the read of antenna a + 1 with the write of antenna a. In steady state antennas start 1,024 and 1,070 cycles apart in turn at M = 1,024 (4,188 cycles per job) and 262 and 287 cycles apart at M = 256. A job starts as soon as the previous job has read its last word, so jobs overlap. When the banks are free, the spectra of a 1,024-point job are complete about 5,200 cycles after the job starts. A 256-point job that follows a 1,024-point job waits until the last 1,024-point block has left the first stage pair of the core, about 780 cycles more.
 
 After the last word of antenna 3 is written, the unit pulses ``half.fft_done`` for the half for one cycle. In the same cycle the result record enters a two-entry queue towards the scheduler. ``done.valid`` is high while the queue holds a record, and ``done.done`` carries the cell, slot, half, repetition and the four block exponents (``exponent[a]`` for antenna a). The record stays stable until ``done.ready`` takes it. The FFT does not look at the state of the half again, and it has no abort: a job that has been accepted always completes.
 
@@ -174,4 +174,4 @@ Transform core
 
 A frame is M samples with ``in_valid`` high in M consecutive cycles, the first with ``in_first``. Frames may follow each other with any gap, including none. A 256-point frame may start only in a cycle where ``long_idle`` is high. The core cannot be stalled, and its outputs cannot be refused.
 
-``out_first`` is high 1,060 cycles (M = 1,024) or 284 cycles (M = 256) after the cycle of ``in_first``, and the M bins of a frame follow in consecutive cycles. The last bin delivered is always bin M − 1.
+``out_first`` is high 1,065 cycles (M = 1,024) or 288 cycles (M = 256) after the cycle of ``in_first``, and the M bins of a frame follow in consecutive cycles. The last bin delivered is always bin M − 1.

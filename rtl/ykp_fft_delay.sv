@@ -50,26 +50,38 @@ module ykp_fft_delay #(
   end else if (Delay > 2) begin : g_staged
     // the input is registered so that the fan-out to every entry does not
     // follow the butterfly, and the read runs two entries ahead to make up
-    // for it
+    // for it. a one-hot position selects the entries, because synthesis
+    // shares equal binary pointers between delay lines and their decode then
+    // fans out to all of them
     logic [Width-1:0] entry_q  [Delay];
-    logic [ PtrW-1:0] ptr_q;
+    logic [Delay-1:0] slot_q;
     logic [Width-1:0] in_q;
     logic             active_q;
+    logic [Width-1:0] read;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        ptr_q <= '0;
+        slot_q   <= Delay'(1);
         active_q <= 1'b0;
       end else begin
-        ptr_q <= ptr_q + 1'b1;
+        slot_q   <= {slot_q[Delay-2:0], slot_q[Delay-1]};
         active_q <= active;
+      end
+    end
+
+    always_comb begin
+      read = '0;
+      for (int k = 0; k < Delay; k++) begin
+        if (slot_q[(k+Delay-2)%Delay]) read = read | entry_q[k];
       end
     end
 
     always_ff @(posedge clk) begin
       in_q <= in_data;
-      if (active_q) entry_q[ptr_q] <= in_q;
-      out_data <= entry_q[ptr_q+PtrW'(2)];
+      for (int k = 0; k < Delay; k++) begin
+        if (active_q && slot_q[k]) entry_q[k] <= in_q;
+      end
+      out_data <= read;
     end
 
   end else begin : g_flops

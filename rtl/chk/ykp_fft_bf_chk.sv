@@ -8,8 +8,9 @@ module ykp_fft_bf_chk
     input logic rst_n,
     input logic in_valid,
     input logic in_first,
-    input logic in_last,
-    input logic in_sat,
+    input logic front_valid,
+    input logic front_last,
+    input logic front_sat,
     input logic [PointW-1:0] count_q,
     input logic second,
     input logic drain_q,
@@ -33,7 +34,7 @@ module ykp_fft_bf_chk
 
   // a sum and a drained difference never compete for the output
   a_no_collision :
-  assert property (!(in_valid && second && drain_q));
+  assert property (!(front_valid && second && drain_q));
 
   // run control ignores in_first, so a frame must start on a run boundary
   a_first_aligned :
@@ -47,9 +48,9 @@ module ykp_fft_bf_chk
     if (!rst_n) begin
       seen_q   <= 1'b0;
       marked_q <= 1'b0;
-    end else if (in_valid && in_last) begin
+    end else if (front_valid && front_last) begin
       seen_q   <= 1'b0;
-      marked_q <= seen_q || sat_now || in_sat;
+      marked_q <= seen_q || sat_now || front_sat;
     end else if (sat_now) begin
       seen_q <= 1'b1;
     end
@@ -82,8 +83,9 @@ bind ykp_fft_bf ykp_fft_bf_chk #(
     .rst_n(rst_n),
     .in_valid(in_valid),
     .in_first(in_first),
-    .in_last(in_last),
-    .in_sat(in_sat),
+    .front_valid(front_valid),
+    .front_last(front_last),
+    .front_sat(front_sat),
     .count_q(count_q),
     .second(second),
     .drain_q(drain_q != '0),
