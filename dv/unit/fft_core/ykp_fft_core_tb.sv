@@ -4,8 +4,8 @@ module ykp_fft_core_tb;
 
   localparam int unsigned MaxFrames = 64;
   localparam int unsigned MaxPoints = MaxFrames * FftLong;
-  localparam int unsigned LatencyLong = 1060;
-  localparam int unsigned LatencyShort = 284;
+  localparam int unsigned LatencyLong = 1065;
+  localparam int unsigned LatencyShort = 288;
   localparam int unsigned TimeoutCycles = 1000000;
 
   logic clk;
