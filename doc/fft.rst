@@ -99,7 +99,7 @@ Twiddles. After stage pairs 1 to 4 (of a 1,024-point transform) or 2 to 4 (of a 
 
 Saturation. A block is marked saturated when any component of a butterfly output, or of a twiddle product (q ≠ 0), lies outside −32,768 .. 32,767 before it is clamped. Normalization never saturates. Values that the unit later stores as zero count as well. By Parseval the sum of |S[f]|² over the M bins is close to M·E·4^(s−h), where E is the block energy, so a bin can saturate only when it holds more than an eighth of the block's energy at M = 1,024, or more than half of it at M = 256. A strong tone in the band is the usual cause. Noise-like and Zadoff-Chu blocks keep every intermediate component below about 2^14.
 
-Exponent. A transform gives S[f] ≈ X[f]·2^−e with e = h − s, where X is the unscaled DFT of the stored 16-bit time samples. The exponent ranges from −11 to 10. The mean square of an output component lies below 2^22, and at or above 2^20 unless h is clamped at 0, so the energy of a stored spectrum stays below M·2^23. This bound keeps the sum of eight correlator items below the 32-bit range of a PDP point. The error of S[f]·2^e against X[f] comes from the rounding at each stage. For noise-like and Zadoff-Chu blocks of either size it is about 55 to 59 dB below the signal.
+Exponent. A transform gives S[f] ≈ X[f]·2^−e with e = h − s, where X is the unscaled DFT of the stored 16-bit time samples. The exponent ranges from −11 to 10. Apart from rounding, the mean square of an output component lies below 2^22, and at or above 2^20 unless h is clamped at 0. Rounding raises it by at most a few parts in 10,000 (a full-scale impulse with s = −1 at M = 256 gives 1.00015·2^22), so the energy of a stored spectrum stays below 1.001·M·2^23. This bound keeps the sum of eight correlator items below the 32-bit range of a PDP point. The error of S[f]·2^e against X[f] comes from the rounding at each stage. For noise-like and Zadoff-Chu blocks of either size it is about 55 to 59 dB below the signal.
 
 Stored bins. The core delivers bins in bit-reversed order, so bin t (t < M/2) arrives in the cycle before bin t + M/2. The unit writes word t = {S[t + M/2], S[t]} of the antenna, with S[t] stored as zero unless t ≤ (NZC − 1)/2, and S[t + M/2] stored as zero unless t ≥ M/2 − (NZC − 1)/2. The limits are t ≤ 419 and t ≥ 93 at M = 1,024, and t ≤ 69 and t ≥ 59 at M = 256.
 
