@@ -13,8 +13,9 @@ package ykp_det_pkg;
   localparam int unsigned SixteenthW = 15;
   localparam int unsigned BoundW = PointW + 1;
 
-  // every window starts this many points before its shift position
-  localparam int unsigned GuardPoints = 2;
+  // sidelobe envelope, unsigned 0.20
+  localparam int unsigned EnvelopeW = 20;
+  localparam int unsigned EnvelopeFracW = 20;
 
   // evaluation
   localparam int unsigned CorrW = 5;
@@ -34,5 +35,22 @@ package ykp_det_pkg;
   } window_t;
 
   localparam int unsigned WindowEntryW = $bits(window_t);
+
+  // one of the root's two strongest window peaks
+  typedef struct packed {
+    logic valid;
+    pdp_t peak;
+    logic [WindowW-1:0] index;
+  } rank_t;
+
+  typedef struct packed {
+    rank_t rank;
+    logic [PointW-1:0] position;
+  } strong_t;
+
+  // a larger peak is stronger, and of equal peaks the one of the lower window
+  function automatic logic stronger(input rank_t a, input rank_t b);
+    return a.valid && (!b.valid || a.peak > b.peak || (a.peak == b.peak && a.index < b.index));
+  endfunction
 
 endpackage
