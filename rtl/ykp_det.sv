@@ -592,35 +592,54 @@ module ykp_det
   localparam int unsigned RankSteps = 4;
 
   strong_t [1:0] strongest_q;
-  strong_t candidate;
-  strong_t joined;
+  strong_t candidate_q;
   logic [1:0] rank_step;
-  logic rank_en;
+  logic rank_en_q;
+  logic same_first;
+  logic same_second;
+  logic beats_first;
+  logic beats_second;
 
-  assign rank_en = (state_q == DetNoise) && (step_q >= StepW'(RankFirst)) &&
-      (step_q < StepW'(RankFirst + RankSteps));
   assign rank_step = 2'(step_q - StepW'(RankFirst));
-  assign candidate = lane_strongest[rank_step[1]][rank_step[0]];
-  assign joined = (candidate.rank.peak > strongest_q[1].rank.peak) ? candidate : strongest_q[1];
+  assign same_first = strongest_q[0].rank.valid &&
+      candidate_q.rank.index == strongest_q[0].rank.index;
+  assign same_second = strongest_q[1].rank.valid &&
+      candidate_q.rank.index == strongest_q[1].rank.index;
+  assign beats_first = stronger(candidate_q.rank, strongest_q[0].rank);
+  assign beats_second = stronger(candidate_q.rank, strongest_q[1].rank);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) rank_en_q <= 1'b0;
+    else rank_en_q <= (state_q == DetNoise) && (step_q >= StepW'(RankFirst)) &&
+        (step_q < StepW'(RankFirst + RankSteps));
+  end
+
+  always_ff @(posedge clk) begin
+    candidate_q <= lane_strongest[rank_step[1]][rank_step[0]];
+  end
+
+  // the second entry is never stronger than the first, so a larger part of the second window
+  // only needs the test against the first
   always_ff @(posedge clk) begin
     if (!rst_n || state_q == DetSetup) begin
       strongest_q <= '0;
-    end else if (rank_en && candidate.rank.valid) begin
-      if (strongest_q[0].rank.valid && candidate.rank.index == strongest_q[0].rank.index) begin
-        if (candidate.rank.peak > strongest_q[0].rank.peak) strongest_q[0] <= candidate;
-      end else if (strongest_q[1].rank.valid && candidate.rank.index == strongest_q[1].rank.index) begin
-        if (stronger(joined.rank, strongest_q[0].rank)) begin
-          strongest_q[0] <= joined;
-          strongest_q[1] <= strongest_q[0];
-        end else begin
-          strongest_q[1] <= joined;
+    end else if (rank_en_q && candidate_q.rank.valid) begin
+      if (same_first) begin
+        if (candidate_q.rank.peak > strongest_q[0].rank.peak) strongest_q[0] <= candidate_q;
+      end else if (same_second) begin
+        if (candidate_q.rank.peak > strongest_q[1].rank.peak) begin
+          if (beats_first) begin
+            strongest_q[0] <= candidate_q;
+            strongest_q[1] <= strongest_q[0];
+          end else begin
+            strongest_q[1] <= candidate_q;
+          end
         end
-      end else if (stronger(candidate.rank, strongest_q[0].rank)) begin
-        strongest_q[0] <= candidate;
+      end else if (beats_first) begin
+        strongest_q[0] <= candidate_q;
         strongest_q[1] <= strongest_q[0];
-      end else if (stronger(candidate.rank, strongest_q[1].rank)) begin
-        strongest_q[1] <= candidate;
+      end else if (beats_second) begin
+        strongest_q[1] <= candidate_q;
       end
     end
   end
@@ -780,6 +799,7 @@ module ykp_det
   logic [NumCells-1:0][NumSlots-1:0][CountSlotW-1:0] roots_done_q;
   logic [NumCells-1:0][NumSlots-1:0][CountSlotW-1:0] detections_q;
   pdp_t [NumCells-1:0][NumSlots-1:0] noise_max_q;
+  pdp_t slot_noise_max_q;
   exp_t [NumCells-1:0][NumSlots-1:0] exp_q;
   logic detection;
 
@@ -803,11 +823,16 @@ module ykp_det
       if (state_q == DetFinish) begin
         roots_done_q[job_q.cell_id][job_q.slot] <= roots_done_q[job_q.cell_id][job_q.slot] + 1'b1;
         exp_q[job_q.cell_id][job_q.slot] <= job_q.root_exp;
-        if (noise_q > noise_max_q[job_q.cell_id][job_q.slot]) begin
+        if (noise_q > slot_noise_max_q) begin
           noise_max_q[job_q.cell_id][job_q.slot] <= noise_q;
         end
       end
     end
+  end
+
+  // the slot's largest noise so far, read while the root is in its noise phase
+  always_ff @(posedge clk) begin
+    if (state_q == DetNoise) slot_noise_max_q <= noise_max_q[job_q.cell_id][job_q.slot];
   end
 
   // records

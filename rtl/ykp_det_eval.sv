@@ -75,7 +75,8 @@ module ykp_det_eval
 
   ykp_det_mult #(
       .AW(FactorW),
-      .BW(PdpW)
+      .BW(PdpW),
+      .PieceW(4)
   ) u_sidelobe_mult (
       .clk(clk),
       .a(tolerance),

@@ -23,6 +23,19 @@ module ykp_ifft2_path #(
   logic signed [Steps:0][DataW-1:0] data_i;
   logic signed [Steps:0][DataW-1:0] data_q;
 
+  // tags of the next output of each SDF stage, a cycle ahead; twiddle stages give none
+  logic [Steps:0] next_valid;
+  logic [Steps:0] next_first;
+  logic [Steps:0] next_short;
+
+  for (genvar k = 0; k <= Steps; k++) begin : g_no_early
+    if (k == 0 || k == 3 || k == 6 || k == 9 || k == 12) begin : g_none
+      assign next_valid[k] = 1'b0;
+      assign next_first[k] = 1'b0;
+      assign next_short[k] = 1'b0;
+    end
+  end
+
   assign valid[0] = in_valid;
   assign first[0] = in_first;
   assign short_seq[0] = in_short;
@@ -45,6 +58,12 @@ module ykp_ifft2_path #(
       .in_short(short_seq[0]),
       .in_i(data_i[0]),
       .in_q(data_q[0]),
+      .early_valid(next_valid[0]),
+      .early_first(next_first[0]),
+      .early_short(next_short[0]),
+      .next_valid(next_valid[1]),
+      .next_first(next_first[1]),
+      .next_short(next_short[1]),
       .out_valid(valid[1]),
       .out_first(first[1]),
       .out_short(short_seq[1]),
@@ -58,7 +77,8 @@ module ykp_ifft2_path #(
       .Rotate(1'b1),
       .BypassShort(1'b1),
       .ScaleLong(1'b0),
-      .ScaleShort(1'b0)
+      .ScaleShort(1'b0),
+      .EarlyControl(1'b1)
   ) u_s128 (
       .clk(clk),
       .rst_n(rst_n),
@@ -67,6 +87,12 @@ module ykp_ifft2_path #(
       .in_short(short_seq[1]),
       .in_i(data_i[1]),
       .in_q(data_q[1]),
+      .early_valid(next_valid[1]),
+      .early_first(next_first[1]),
+      .early_short(next_short[1]),
+      .next_valid(next_valid[2]),
+      .next_first(next_first[2]),
+      .next_short(next_short[2]),
       .out_valid(valid[2]),
       .out_first(first[2]),
       .out_short(short_seq[2]),
@@ -110,6 +136,12 @@ module ykp_ifft2_path #(
       .in_short(short_seq[3]),
       .in_i(data_i[3]),
       .in_q(data_q[3]),
+      .early_valid(next_valid[3]),
+      .early_first(next_first[3]),
+      .early_short(next_short[3]),
+      .next_valid(next_valid[4]),
+      .next_first(next_first[4]),
+      .next_short(next_short[4]),
       .out_valid(valid[4]),
       .out_first(first[4]),
       .out_short(short_seq[4]),
@@ -123,7 +155,8 @@ module ykp_ifft2_path #(
       .Rotate(1'b1),
       .BypassShort(1'b0),
       .ScaleLong(1'b1),
-      .ScaleShort(1'b0)
+      .ScaleShort(1'b0),
+      .EarlyControl(1'b1)
   ) u_s32 (
       .clk(clk),
       .rst_n(rst_n),
@@ -132,6 +165,12 @@ module ykp_ifft2_path #(
       .in_short(short_seq[4]),
       .in_i(data_i[4]),
       .in_q(data_q[4]),
+      .early_valid(next_valid[4]),
+      .early_first(next_first[4]),
+      .early_short(next_short[4]),
+      .next_valid(next_valid[5]),
+      .next_first(next_first[5]),
+      .next_short(next_short[5]),
       .out_valid(valid[5]),
       .out_first(first[5]),
       .out_short(short_seq[5]),
@@ -175,6 +214,12 @@ module ykp_ifft2_path #(
       .in_short(short_seq[6]),
       .in_i(data_i[6]),
       .in_q(data_q[6]),
+      .early_valid(next_valid[6]),
+      .early_first(next_first[6]),
+      .early_short(next_short[6]),
+      .next_valid(next_valid[7]),
+      .next_first(next_first[7]),
+      .next_short(next_short[7]),
       .out_valid(valid[7]),
       .out_first(first[7]),
       .out_short(short_seq[7]),
@@ -188,7 +233,8 @@ module ykp_ifft2_path #(
       .Rotate(1'b1),
       .BypassShort(1'b0),
       .ScaleLong(1'b1),
-      .ScaleShort(1'b1)
+      .ScaleShort(1'b1),
+      .EarlyControl(1'b1)
   ) u_s8 (
       .clk(clk),
       .rst_n(rst_n),
@@ -197,6 +243,12 @@ module ykp_ifft2_path #(
       .in_short(short_seq[7]),
       .in_i(data_i[7]),
       .in_q(data_q[7]),
+      .early_valid(next_valid[7]),
+      .early_first(next_first[7]),
+      .early_short(next_short[7]),
+      .next_valid(next_valid[8]),
+      .next_first(next_first[8]),
+      .next_short(next_short[8]),
       .out_valid(valid[8]),
       .out_first(first[8]),
       .out_short(short_seq[8]),
@@ -240,6 +292,12 @@ module ykp_ifft2_path #(
       .in_short(short_seq[9]),
       .in_i(data_i[9]),
       .in_q(data_q[9]),
+      .early_valid(next_valid[9]),
+      .early_first(next_first[9]),
+      .early_short(next_short[9]),
+      .next_valid(next_valid[10]),
+      .next_first(next_first[10]),
+      .next_short(next_short[10]),
       .out_valid(valid[10]),
       .out_first(first[10]),
       .out_short(short_seq[10]),
@@ -253,7 +311,8 @@ module ykp_ifft2_path #(
       .Rotate(1'b1),
       .BypassShort(1'b0),
       .ScaleLong(1'b1),
-      .ScaleShort(1'b1)
+      .ScaleShort(1'b1),
+      .EarlyControl(1'b1)
   ) u_s2 (
       .clk(clk),
       .rst_n(rst_n),
@@ -262,6 +321,12 @@ module ykp_ifft2_path #(
       .in_short(short_seq[10]),
       .in_i(data_i[10]),
       .in_q(data_q[10]),
+      .early_valid(next_valid[10]),
+      .early_first(next_first[10]),
+      .early_short(next_short[10]),
+      .next_valid(next_valid[11]),
+      .next_first(next_first[11]),
+      .next_short(next_short[11]),
       .out_valid(valid[11]),
       .out_first(first[11]),
       .out_short(short_seq[11]),
@@ -305,12 +370,21 @@ module ykp_ifft2_path #(
       .in_short(short_seq[12]),
       .in_i(data_i[12]),
       .in_q(data_q[12]),
+      .early_valid(next_valid[12]),
+      .early_first(next_first[12]),
+      .early_short(next_short[12]),
+      .next_valid(next_valid[13]),
+      .next_first(next_first[13]),
+      .next_short(next_short[13]),
       .out_valid(valid[13]),
       .out_first(first[13]),
       .out_short(short_seq[13]),
       .out_i(data_i[13]),
       .out_q(data_q[13])
   );
+
+  logic unused_next;
+  assign unused_next = ^{next_valid[Steps], next_first[Steps], next_short[Steps]};
 
   assign out_valid = valid[Steps];
   assign out_first = first[Steps];

@@ -4,7 +4,8 @@ module ykp_ifft2_sdf #(
     parameter bit Rotate = 1'b0,
     parameter bit BypassShort = 1'b0,
     parameter bit ScaleLong = 1'b1,
-    parameter bit ScaleShort = 1'b1
+    parameter bit ScaleShort = 1'b1,
+    parameter bit EarlyControl = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,12 @@ module ykp_ifft2_sdf #(
     input logic in_short,
     input logic signed [DataW-1:0] in_i,
     input logic signed [DataW-1:0] in_q,
+    input logic early_valid,
+    input logic early_first,
+    input logic early_short,
+    output logic next_valid,
+    output logic next_first,
+    output logic next_short,
     output logic out_valid,
     output logic out_first,
     output logic out_short,
@@ -37,24 +44,44 @@ module ykp_ifft2_sdf #(
   } tag_t;
 
   // position in the transform
-  logic [PosW-1:0] count_q;
   logic [PosW-1:0] pos;
   logic second;
-  logic rotate;
 
-  assign pos = in_first ? '0 : count_q;
+  if (EarlyControl) begin : g_early
+    // the previous stage gives the tag of the next input a cycle ahead, so the position and the
+    // butterfly select are registers rather than logic behind the input's first flag
+    logic [PosW-1:0] pos_q;
+    logic [PosW-1:0] next_pos;
+    logic second_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) count_q <= '0;
-    else if (in_valid) count_q <= pos + PosW'(1);
-  end
+    assign next_pos = early_first ? '0 : (in_valid ? pos_q + PosW'(1) : pos_q);
 
-  assign second = in_valid && pos[LogDelay] && !(BypassShort && in_short);
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pos_q <= '0;
+        second_q <= 1'b0;
+      end else begin
+        pos_q <= next_pos;
+        second_q <= early_valid && next_pos[LogDelay] && !(BypassShort && early_short);
+      end
+    end
 
-  if (Rotate) begin : g_rotate
-    assign rotate = pos[LogDelay+1];
-  end else begin : g_plain
-    assign rotate = 1'b0;
+    assign pos = pos_q;
+    assign second = second_q;
+  end else begin : g_late
+    logic [PosW-1:0] count_q;
+
+    assign pos = in_first ? '0 : count_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) count_q <= '0;
+      else if (in_valid) count_q <= pos + PosW'(1);
+    end
+
+    assign second = in_valid && pos[LogDelay] && !(BypassShort && in_short);
+
+    logic unused_early;
+    assign unused_early = ^{early_valid, early_first, early_short};
   end
 
   // feedback memory
@@ -138,28 +165,14 @@ module ykp_ifft2_sdf #(
     assign fb_q   = $signed(data_q_q[Delay-1]);
   end
 
-  // butterfly, with the input turned by +j in the lower half of a radix-2^2 pair
-  logic scale;
-  logic signed [WideW-1:0] sum_i;
-  logic signed [WideW-1:0] sum_q;
-  logic signed [WideW-1:0] diff_i;
-  logic signed [WideW-1:0] diff_q;
-
-  assign scale = in_short ? ScaleShort : ScaleLong;
-
-  always_comb begin
-    if (rotate) begin
-      sum_i  = WideW'(fb_i) - WideW'(in_q);
-      sum_q  = WideW'(fb_q) + WideW'(in_i);
-      diff_i = WideW'(fb_i) + WideW'(in_q);
-      diff_q = WideW'(fb_q) - WideW'(in_i);
-    end else begin
-      sum_i  = WideW'(fb_i) + WideW'(in_i);
-      sum_q  = WideW'(fb_q) + WideW'(in_q);
-      diff_i = WideW'(fb_i) - WideW'(in_i);
-      diff_q = WideW'(fb_q) - WideW'(in_q);
-    end
-  end
+  // butterfly, with the input turned by +j in the lower half of a radix-2^2 pair; both forms
+  // are built and chosen at the end, so the position and size selects stay off the adders
+  typedef struct packed {
+    logic signed [DataW-1:0] sum_i;
+    logic signed [DataW-1:0] sum_q;
+    logic signed [DataW-1:0] diff_i;
+    logic signed [DataW-1:0] diff_q;
+  } pair_t;
 
   // halving rounds half up; without it the stage relies on the headroom of the data width
   function automatic logic signed [DataW-1:0] shrink(input logic signed [WideW-1:0] value,
@@ -167,9 +180,41 @@ module ykp_ifft2_sdf #(
     return halve ? DataW'((value + WideW'(1)) >>> 1) : DataW'(value);
   endfunction
 
+  function automatic pair_t butterfly(input logic turn, input logic halve);
+    pair_t result;
+    if (turn) begin
+      result.sum_i  = shrink(WideW'(fb_i) - WideW'(in_q), halve);
+      result.sum_q  = shrink(WideW'(fb_q) + WideW'(in_i), halve);
+      result.diff_i = shrink(WideW'(fb_i) + WideW'(in_q), halve);
+      result.diff_q = shrink(WideW'(fb_q) - WideW'(in_i), halve);
+    end else begin
+      result.sum_i  = shrink(WideW'(fb_i) + WideW'(in_i), halve);
+      result.sum_q  = shrink(WideW'(fb_q) + WideW'(in_q), halve);
+      result.diff_i = shrink(WideW'(fb_i) - WideW'(in_i), halve);
+      result.diff_q = shrink(WideW'(fb_q) - WideW'(in_q), halve);
+    end
+    return result;
+  endfunction
+
+  logic scale;
+  pair_t plain;
+  pair_t chosen;
+
+  assign scale = in_short ? ScaleShort : ScaleLong;
+  assign plain = butterfly(1'b0, scale);
+
+  if (Rotate) begin : g_turned
+    pair_t turned;
+
+    assign turned = butterfly(1'b1, scale);
+    assign chosen = pos[LogDelay+1] ? turned : plain;
+  end else begin : g_straight
+    assign chosen = plain;
+  end
+
   assign wr_tag = in_tag;
-  assign wr_i   = second ? shrink(diff_i, scale) : in_i;
-  assign wr_q   = second ? shrink(diff_q, scale) : in_q;
+  assign wr_i   = second ? chosen.diff_i : in_i;
+  assign wr_q   = second ? chosen.diff_q : in_q;
 
   // output register
   tag_t out_tag_q;
@@ -180,9 +225,13 @@ module ykp_ifft2_sdf #(
   end
 
   always_ff @(posedge clk) begin
-    out_i <= second ? shrink(sum_i, scale) : fb_i;
-    out_q <= second ? shrink(sum_q, scale) : fb_q;
+    out_i <= second ? chosen.sum_i : fb_i;
+    out_q <= second ? chosen.sum_q : fb_q;
   end
+
+  assign next_valid = fb_tag.valid;
+  assign next_first = fb_tag.first;
+  assign next_short = fb_tag.short_seq;
 
   assign out_valid = out_tag_q.valid;
   assign out_first = out_tag_q.first;

@@ -166,9 +166,29 @@ module ykp_ifft2_twiddle #(
   parts_t prod_iq_q;
   parts_t prod_qi_q;
 
+  // the quadrant signs invert the products as they are registered, away from the sums
+  logic flip_ii;
+  logic flip_qq;
+  logic flip_iq;
+  logic flip_qi;
+
+  assign flip_ii = negate_i_q[Stages-4];
+  assign flip_qq = !negate_q_q[Stages-4];
+  assign flip_iq = negate_q_q[Stages-4];
+  assign flip_qi = negate_i_q[Stages-4];
+
+  function automatic parts_t flip(input parts_t part, input logic negate);
+    return negate ? ~part : part;
+  endfunction
+
   if (PairDelay == 4 && !Cross) begin : g_eighth
     // only the magnitudes C[0], C[128] and 0 occur here, so the data is multiplied by the two
     // constants and the product chosen a cycle later, which keeps the twiddle off the multipliers
+    function automatic parts_t product(input logic signed [DataW-1:0] x,
+                                       input logic signed [TwW-1:0] w);
+      return join_halves(half_products(x, w));
+    endfunction
+
     logic [TwW-1:0] full_value;
     logic [TwW-1:0] diagonal_value;
     logic [1:0] pick_i;
@@ -177,10 +197,10 @@ module ykp_ifft2_twiddle #(
     logic [1:0] pick_q_q;
     logic [1:0] pick_i_a_q;
     logic [1:0] pick_q_a_q;
-    halves_t full_i_q;
-    halves_t full_q_q;
-    halves_t diagonal_i_q;
-    halves_t diagonal_q_q;
+    parts_t full_i_q;
+    parts_t full_q_q;
+    parts_t diagonal_i_q;
+    parts_t diagonal_q_q;
 
     ykp_ifft2_rom u_full (
         .addr (RomAddrW'(0)),
@@ -192,10 +212,10 @@ module ykp_ifft2_twiddle #(
         .value(diagonal_value)
     );
 
-    function automatic parts_t choose(input logic [1:0] pick, input halves_t full,
-                                      input halves_t diagonal);
+    function automatic parts_t choose(input logic [1:0] pick, input parts_t full,
+                                      input parts_t diagonal);
       if (pick[1]) return '0;
-      return join_halves(pick[0] ? diagonal : full);
+      return pick[0] ? diagonal : full;
     endfunction
 
     // pick 0 full scale, 1 diagonal, 2 zero
@@ -207,14 +227,14 @@ module ykp_ifft2_twiddle #(
       pick_q_q <= pick_q;
       pick_i_a_q <= pick_i_q;
       pick_q_a_q <= pick_q_q;
-      full_i_q <= half_products(data_i_q[0], $signed(full_value));
-      full_q_q <= half_products(data_q_q[0], $signed(full_value));
-      diagonal_i_q <= half_products(data_i_q[0], $signed(diagonal_value));
-      diagonal_q_q <= half_products(data_q_q[0], $signed(diagonal_value));
-      prod_ii_q <= choose(pick_i_a_q, full_i_q, diagonal_i_q);
-      prod_qq_q <= choose(pick_q_a_q, full_q_q, diagonal_q_q);
-      prod_iq_q <= choose(pick_q_a_q, full_i_q, diagonal_i_q);
-      prod_qi_q <= choose(pick_i_a_q, full_q_q, diagonal_q_q);
+      full_i_q <= product(data_i_q[0], $signed(full_value));
+      full_q_q <= product(data_q_q[0], $signed(full_value));
+      diagonal_i_q <= product(data_i_q[0], $signed(diagonal_value));
+      diagonal_q_q <= product(data_q_q[0], $signed(diagonal_value));
+      prod_ii_q <= flip(choose(pick_i_a_q, full_i_q, diagonal_i_q), flip_ii);
+      prod_qq_q <= flip(choose(pick_q_a_q, full_q_q, diagonal_q_q), flip_qq);
+      prod_iq_q <= flip(choose(pick_q_a_q, full_i_q, diagonal_i_q), flip_iq);
+      prod_qi_q <= flip(choose(pick_i_a_q, full_q_q, diagonal_q_q), flip_qi);
     end
 
     logic unused_twiddle;
@@ -230,17 +250,18 @@ module ykp_ifft2_twiddle #(
       half_qq_q <= half_products(data_q_q[0], tw_q_q);
       half_iq_q <= half_products(data_i_q[0], tw_q_q);
       half_qi_q <= half_products(data_q_q[0], tw_i_q);
-      prod_ii_q <= join_halves(half_ii_q);
-      prod_qq_q <= join_halves(half_qq_q);
-      prod_iq_q <= join_halves(half_iq_q);
-      prod_qi_q <= join_halves(half_qi_q);
+      prod_ii_q <= flip(join_halves(half_ii_q), flip_ii);
+      prod_qq_q <= flip(join_halves(half_qq_q), flip_qq);
+      prod_iq_q <= flip(join_halves(half_iq_q), flip_iq);
+      prod_qi_q <= flip(join_halves(half_qi_q), flip_qi);
     end
   end
 
-  // sums below and above the rounding point; a negated term enters inverted with its +1 in
-  // the low sum, which with the rounding constant only carries into the result
+  // sums below and above the rounding point; a piece inverted before its shift by k needs
+  // 2^k added to be negated, and those constants in the low sum only carry into the result
   localparam int unsigned LowW = FracW + 3;
   localparam int unsigned HighW = DataW;
+  localparam int unsigned NegateFix = (1 << (2 * PieceW)) + (1 << PieceW) + 1;
 
   logic negate_ii;
   logic negate_qq;
@@ -252,9 +273,8 @@ module ykp_ifft2_twiddle #(
   assign negate_iq = negate_q_q[Stages-3];
   assign negate_qi = negate_i_q[Stages-3];
 
-  function automatic logic [SumW-1:0] term(input logic [PartW-1:0] part, input int piece,
-                                           input logic negate);
-    return (SumW'($signed(part)) << (piece * PieceW)) ^ {SumW{negate}};
+  function automatic logic [SumW-1:0] term(input logic [PartW-1:0] part, input int piece);
+    return SumW'($signed(part)) << (piece * PieceW);
   endfunction
 
   localparam int unsigned CarryW = LowW - FracW;
@@ -270,17 +290,17 @@ module ykp_ifft2_twiddle #(
     logic [HighW-1:0] high_i;
     logic [HighW-1:0] high_q;
     logic [3:0][SumW-1:0] terms;
-    low_i = LowW'(1 << (FracW - 1)) + LowW'(Pieces) * LowW'(negate_ii) +
-        LowW'(Pieces) * LowW'(negate_qq);
-    low_q = LowW'(1 << (FracW - 1)) + LowW'(Pieces) * LowW'(negate_iq) +
-        LowW'(Pieces) * LowW'(negate_qi);
+    low_i = LowW'(1 << (FracW - 1)) + LowW'(NegateFix) * LowW'(negate_ii) +
+        LowW'(NegateFix) * LowW'(negate_qq);
+    low_q = LowW'(1 << (FracW - 1)) + LowW'(NegateFix) * LowW'(negate_iq) +
+        LowW'(NegateFix) * LowW'(negate_qi);
     high_i = '0;
     high_q = '0;
     for (int p = 0; p < Pieces; p++) begin
-      terms[0] = term(prod_ii_q[p], p, negate_ii);
-      terms[1] = term(prod_qq_q[p], p, negate_qq);
-      terms[2] = term(prod_iq_q[p], p, negate_iq);
-      terms[3] = term(prod_qi_q[p], p, negate_qi);
+      terms[0] = term(prod_ii_q[p], p);
+      terms[1] = term(prod_qq_q[p], p);
+      terms[2] = term(prod_iq_q[p], p);
+      terms[3] = term(prod_qi_q[p], p);
       low_i = low_i + LowW'(terms[0][FracW-1:0]) + LowW'(terms[1][FracW-1:0]);
       high_i = high_i + terms[0][FracW+:HighW] + terms[1][FracW+:HighW];
       low_q = low_q + LowW'(terms[2][FracW-1:0]) + LowW'(terms[3][FracW-1:0]);

@@ -98,15 +98,34 @@ module ykp_pdp
     add_point_q <= point_q[ReadLat-1];
   end
 
-  // add with saturation
+  // add with saturation, the low halves a cycle before the high halves
+  localparam int unsigned SplitW = PdpW / 2;
+
+  tag_t half_tag;
+  logic [1:0][SplitW:0] low_sum_q;
+  logic [1:0][PdpW-SplitW-1:0] high_point_q;
+  logic [1:0][PdpW-SplitW-1:0] high_old_q;
   pdp_t [1:0] new_point;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) half_tag <= '0;
+    else half_tag <= add_tag;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      low_sum_q[h] <= {1'b0, add_point_q[h][SplitW-1:0]} +
+          (add_write_only ? '0 : {1'b0, add_old_q[h][SplitW-1:0]});
+      high_point_q[h] <= add_point_q[h][PdpW-1:SplitW];
+      high_old_q[h] <= add_write_only ? '0 : add_old_q[h][PdpW-1:SplitW];
+    end
+  end
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
-      logic [PdpW:0] total;
-      total = {1'b0, add_point_q[h]} + {1'b0, add_old_q[h]};
-      if (add_write_only) new_point[h] = add_point_q[h];
-      else new_point[h] = total[PdpW] ? {PdpW{1'b1}} : total[PdpW-1:0];
+      logic [PdpW-SplitW:0] high;
+      high = {1'b0, high_point_q[h]} + {1'b0, high_old_q[h]} + (PdpW - SplitW + 1)'(low_sum_q[h][SplitW]);
+      new_point[h] = high[PdpW-SplitW] ? {PdpW{1'b1}} : {high[PdpW-SplitW-1:0], low_sum_q[h][SplitW-1:0]};
     end
   end
 
@@ -115,7 +134,7 @@ module ykp_pdp
 
   always_ff @(posedge clk) begin
     if (!rst_n) wr_tag_q <= '0;
-    else wr_tag_q <= add_tag;
+    else wr_tag_q <= half_tag;
   end
 
   always_ff @(posedge clk) begin
