@@ -43,7 +43,7 @@ Sequence per root
      - work
    * - set-up
      - 20
-     - shifts per root, window count, window boundaries, pre-threshold level, B level
+     - shifts per root, window count, window boundaries, guard, pre-threshold level, B level
    * - seek
      - 1 to 35
      - moves the boundary generator of the upper lane to the window that holds point M/2, one boundary per cycle
@@ -52,7 +52,7 @@ Sequence per root
      - reads the PDP (words M/2−G to M/2−1, then 0 to M/2−G−1), then ``buf_free``
    * - noise
      - 34
-     - noise quotient and group threshold
+     - noise quotient, group threshold and the strongest windows
    * - evaluation
      - W + 22
      - only if the root passes the group threshold and has W > 0 windows
