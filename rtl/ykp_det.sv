@@ -238,8 +238,7 @@ module ykp_det
     else b_level_q <= LimitW'(b_shifted_q);
   end
 
-  // reciprocal of the sidelobe margin, floor(2^20 / SIDELOBE) limited to 16 bits, one quotient
-  // bit per cycle; it is ready long before the evaluation
+  // reciprocal of the sidelobe margin, one quotient bit per cycle
   localparam int unsigned RecipW = 21;
   localparam int unsigned RecipStepW = 5;
 
@@ -251,8 +250,8 @@ module ykp_det
   logic [FactorW-1:0] tolerance;
 
   assign recip_trial = {recip_rem_q, recip_step_q == '0};
-  assign recip_fits = (recip_trial >= {1'b0, sidelobe_q});
-  assign tolerance = (recip_quot_q[RecipW-1:FactorW] != '0) ? '1 : recip_quot_q[FactorW-1:0];
+  assign recip_fits  = (recip_trial >= {1'b0, sidelobe_q});
+  assign tolerance   = (recip_quot_q[RecipW-1:FactorW] != '0) ? '1 : recip_quot_q[FactorW-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -475,7 +474,7 @@ module ykp_det
     pair_high_parts_q[0] <= below[0] ? point_q[0][PdpW-1:NoiseLowW] : '0;
     pair_high_parts_q[1] <= below[1] ? point_q[1][PdpW-1:NoiseLowW] : '0;
     pair_count_q <= {1'b0, below[0]} + {1'b0, below[1]};
-    pair_max_q   <= (point_q[1] > point_q[0]) ? point_q[1] : point_q[0];
+    pair_max_q <= (point_q[1] > point_q[0]) ? point_q[1] : point_q[0];
   end
 
   // the noise sum in two halves: the carries of the low half join the high half a cycle later,
@@ -586,8 +585,8 @@ module ykp_det
     if (state_q == DetNoise && noise_last) noise_q <= (noise_count_q == '0) ? '0 : quot_q;
   end
 
-  // the root's two strongest windows from the four lane candidates, one per cycle; the window
-  // across M/2 can come from both lanes and keeps its larger part
+  // the root's two strongest windows from the four lane candidates, one per cycle. The window
+  // across M/2 can come from both lanes and keeps its larger part.
   localparam int unsigned RankFirst = 1;
   localparam int unsigned RankSteps = 4;
 
@@ -610,7 +609,8 @@ module ykp_det
 
   always_ff @(posedge clk) begin
     if (!rst_n) rank_en_q <= 1'b0;
-    else rank_en_q <= (state_q == DetNoise) && (step_q >= StepW'(RankFirst)) &&
+    else
+      rank_en_q <= (state_q == DetNoise) && (step_q >= StepW'(RankFirst)) &&
         (step_q < StepW'(RankFirst + RankSteps));
   end
 

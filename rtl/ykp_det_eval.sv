@@ -149,11 +149,11 @@ module ykp_det_eval
     assign wrapped = point_count - gap_s1[side];
 
     always_ff @(posedge clk) begin
-      distance_s2 <= (DistW - 1)'((gap_s1[side] < wrapped) ? gap_s1[side] : wrapped);
+      distance_s2  <= (DistW - 1)'((gap_s1[side] < wrapped) ? gap_s1[side] : wrapped);
       neighbour_s2 <= neighbour_s1[side];
-      envelope_s3 <= envelope;
+      envelope_s3  <= envelope;
       neighbour_s3 <= neighbour_s2;
-      stronger_q <= {stronger_q[4:0], stronger_s1[side]};
+      stronger_q   <= {stronger_q[4:0], stronger_s1[side]};
     end
 
     assign stronger_s7[side] = stronger_q[5];
@@ -187,7 +187,7 @@ module ykp_det_eval
     sidelobe_s7 <= sidelobe_s6;
   end
 
-  // thresholds; the products are valid in the fourth cycle after the window
+  // thresholds, with the products four cycles after the window
   logic [ThreshProdW:0] scaled_peak;
   logic above_a_s5;
   logic [3:0] above_a_q;

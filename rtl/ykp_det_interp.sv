@@ -53,8 +53,13 @@ module ykp_det_interp
       sum_low_s1a[LowPartW-1:0]
     };
     diff_s1 <= {
-      $signed({2'b00, right_high_s1a}) - $signed({2'b00, left_high_s1a}) -
-          $signed((HighPartW + 2)'(diff_low_s1a[LowPartW])),
+      $signed(
+          {2'b00, right_high_s1a}
+      ) - $signed(
+          {2'b00, left_high_s1a}
+      ) - $signed(
+          (HighPartW + 2)'(diff_low_s1a[LowPartW])
+      ),
       diff_low_s1a[LowPartW-1:0]
     };
     peak_s1 <= peak_s1a;
@@ -75,8 +80,8 @@ module ykp_det_interp
   logic [PdpW-1:0] diff_abs;
 
   assign twice_peak = {2'b00, peak_s1, 1'b0};
-  assign sum_wide = CurveW'(sum_s1);
-  assign diff_abs = diff_s1[SumW] ? PdpW'(-diff_s1) : PdpW'(diff_s1);
+  assign sum_wide   = CurveW'(sum_s1);
+  assign diff_abs   = diff_s1[SumW] ? PdpW'(-diff_s1) : PdpW'(diff_s1);
 
   always_ff @(posedge clk) begin
     curve_low_s2a <= {1'b0, twice_peak[CurveLowW-1:0]} - {1'b0, sum_wide[CurveLowW-1:0]};

@@ -5,8 +5,12 @@ module ykp_det_sidelobe_rom (
     output logic [19:0] value
 );
 
+  logic [10:0] address;
+
+  assign address = {short_seq, distance};
+
   always_comb begin
-    unique case ({short_seq, distance})
+    unique case (address)
       11'd0: value = 20'd1048575;
       11'd1: value = 20'd1048575;
       11'd2: value = 20'd61523;

@@ -23,7 +23,7 @@ module ykp_ifft2_path #(
   logic signed [Steps:0][DataW-1:0] data_i;
   logic signed [Steps:0][DataW-1:0] data_q;
 
-  // tags of the next output of each SDF stage, a cycle ahead; twiddle stages give none
+  // tags of the next output of each SDF stage, a cycle ahead
   logic [Steps:0] next_valid;
   logic [Steps:0] next_first;
   logic [Steps:0] next_short;

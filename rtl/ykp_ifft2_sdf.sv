@@ -165,8 +165,8 @@ module ykp_ifft2_sdf #(
     assign fb_q   = $signed(data_q_q[Delay-1]);
   end
 
-  // butterfly, with the input turned by +j in the lower half of a radix-2^2 pair; both forms
-  // are built and chosen at the end, so the position and size selects stay off the adders
+  // butterfly, with the input turned by +j in the lower half of a radix-2^2 pair. Both forms
+  // are built and chosen at the end, so the position select stays off the adders.
   typedef struct packed {
     logic signed [DataW-1:0] sum_i;
     logic signed [DataW-1:0] sum_q;
@@ -196,7 +196,7 @@ module ykp_ifft2_sdf #(
     return result;
   endfunction
 
-  logic scale;
+  logic  scale;
   pair_t plain;
   pair_t chosen;
 
@@ -233,8 +233,8 @@ module ykp_ifft2_sdf #(
   assign next_first = fb_tag.first;
   assign next_short = fb_tag.short_seq;
 
-  assign out_valid = out_tag_q.valid;
-  assign out_first = out_tag_q.first;
-  assign out_short = out_tag_q.short_seq;
+  assign out_valid  = out_tag_q.valid;
+  assign out_first  = out_tag_q.first;
+  assign out_short  = out_tag_q.short_seq;
 
 endmodule

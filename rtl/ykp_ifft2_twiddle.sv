@@ -124,8 +124,8 @@ module ykp_ifft2_twiddle #(
     data_q_q <= {data_q_q[Stages-3:0], in_q};
   end
 
-  // products, in three pieces of the twiddle; each piece is formed from two halves of its
-  // digits over two cycles to meet the clock
+  // products in three pieces of the twiddle, each formed from two halves of its digits over two
+  // cycles to meet the clock
   localparam int unsigned Pieces = 3;
   localparam int unsigned PieceW = 6;
   localparam int unsigned TopW = TwW - (Pieces - 1) * PieceW;
@@ -147,7 +147,7 @@ module ykp_ifft2_twiddle #(
       half.low[p] = PartW'(x) * PartW'($signed({1'b0, w[p*PieceW+:LowDigitsW]}));
       half.high[p] = PartW'(x) * PartW'($signed({1'b0, w[p*PieceW+LowDigitsW+:PieceW-LowDigitsW]}));
     end
-    half.low[Pieces-1] = PartW'(x) * PartW'($signed({1'b0, w[TwW-TopW+:TopLowW]}));
+    half.low[Pieces-1]  = PartW'(x) * PartW'($signed({1'b0, w[TwW-TopW+:TopLowW]}));
     half.high[Pieces-1] = PartW'(x) * PartW'($signed(w[TwW-1-:TopW-TopLowW]));
     return half;
   endfunction
@@ -167,10 +167,10 @@ module ykp_ifft2_twiddle #(
   parts_t prod_qi_q;
 
   // the quadrant signs invert the products as they are registered, away from the sums
-  logic flip_ii;
-  logic flip_qq;
-  logic flip_iq;
-  logic flip_qi;
+  logic   flip_ii;
+  logic   flip_qq;
+  logic   flip_iq;
+  logic   flip_qi;
 
   assign flip_ii = negate_i_q[Stages-4];
   assign flip_qq = !negate_q_q[Stages-4];
@@ -257,8 +257,8 @@ module ykp_ifft2_twiddle #(
     end
   end
 
-  // sums below and above the rounding point; a piece inverted before its shift by k needs
-  // 2^k added to be negated, and those constants in the low sum only carry into the result
+  // sums below and above the rounding point. A piece inverted before its shift by k needs 2^k
+  // added to be negated, and those constants in the low sum only carry into the result.
   localparam int unsigned LowW = FracW + 3;
   localparam int unsigned HighW = DataW;
   localparam int unsigned NegateFix = (1 << (2 * PieceW)) + (1 << PieceW) + 1;

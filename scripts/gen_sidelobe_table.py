@@ -46,8 +46,12 @@ def render():
         "    output logic [19:0] value",
         ");",
         "",
+        "  logic [10:0] address;",
+        "",
+        "  assign address = {short_seq, distance};",
+        "",
         "  always_comb begin",
-        "    unique case ({short_seq, distance})",
+        "    unique case (address)",
     ]
     for short, nzc, points in LENGTHS:
         for distance in range(points // 2 + 1):

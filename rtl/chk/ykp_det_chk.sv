@@ -150,7 +150,9 @@ module ykp_det_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       strongest_q[1].rank.valid |-> strongest_q[0].rank.valid &&
       strongest_q[0].rank.index != strongest_q[1].rank.index &&
-      stronger(strongest_q[0].rank, strongest_q[1].rank))
+      stronger(
+      strongest_q[0].rank, strongest_q[1].rank
+  ))
   else $error("strongest windows out of order");
 
   // cycle budget per long root
