@@ -125,7 +125,7 @@ A half-size transform works on a stream y[p], p = 0 .. N − 1, through the stag
 
 The result at stream position p is the point of index rev(p), where rev reverses the log2(N) bits of p, so the even path gives z[2·rev(p)] and the odd path z[2·rev(p) + 1]. Values stay in 20 bits: a stage that is not scaled at most doubles the largest magnitude, and with three such stages an input of magnitude up to 46,341 (the largest magnitude of P) reaches at most about 370,800 against a limit of 524,287. A full-scale single peak therefore never overflows.
 
-Power. Each output point gives pt = min(2^32 − 1, z_i² + z_q²). Because the forward FFT keeps the energy of a stored spectrum below 2^29, a point stays below 2^27, and the sum of eight items does not saturate.
+Power. Each output point gives pt = min(2^32 − 1, z_i² + z_q²). The forward FFT keeps the energy of a stored spectrum below M·2^23, so by the Cauchy-Schwarz inequality a point stays below NZC·M·2^23 / 4^K, which is 2^28.7 for the long and 2^28.1 for the short sequence. The sum of eight long items (2^31.7) or four short items (2^30.1) therefore does not saturate.
 
 Combine. The first item of a root writes pt into the root's buffer. Every later item writes min(2^32 − 1, B + pt), where B is the buffer's point. The total in ``pdp_done`` is the sum of the M points written by the root's last item, 42 bits wide, with no rounding or saturation.
 
