@@ -86,6 +86,12 @@ module ykp_ifft2 #(
   logic signed [DataW-1:0] odd_i;
   logic signed [DataW-1:0] odd_q;
 
+  // look-ahead tags of the cross twiddle, which the paths do not take
+  logic [2:0] cross_next;
+  logic unused_cross_next;
+
+  assign unused_cross_next = ^cross_next;
+
   ykp_ifft2_twiddle #(
       .DataW(DataW),
       .Cross(1'b1),
@@ -99,6 +105,9 @@ module ykp_ifft2 #(
       .in_short(cross_short_q),
       .in_i(diff_i_q),
       .in_q(diff_q_q),
+      .next_valid(cross_next[0]),
+      .next_first(cross_next[1]),
+      .next_short(cross_next[2]),
       .out_valid(odd_valid),
       .out_first(odd_first),
       .out_short(odd_short),

@@ -23,18 +23,14 @@ module ykp_ifft2_path #(
   logic signed [Steps:0][DataW-1:0] data_i;
   logic signed [Steps:0][DataW-1:0] data_q;
 
-  // tags of the next output of each SDF stage, a cycle ahead
+  // tags of the next output of each stage, a cycle ahead; the path input has none
   logic [Steps:0] next_valid;
   logic [Steps:0] next_first;
   logic [Steps:0] next_short;
 
-  for (genvar k = 0; k <= Steps; k++) begin : g_no_early
-    if (k == 0 || k == 3 || k == 6 || k == 9 || k == 12) begin : g_none
-      assign next_valid[k] = 1'b0;
-      assign next_first[k] = 1'b0;
-      assign next_short[k] = 1'b0;
-    end
-  end
+  assign next_valid[0] = 1'b0;
+  assign next_first[0] = 1'b0;
+  assign next_short[0] = 1'b0;
 
   assign valid[0] = in_valid;
   assign first[0] = in_first;
@@ -113,6 +109,9 @@ module ykp_ifft2_path #(
       .in_short(short_seq[2]),
       .in_i(data_i[2]),
       .in_q(data_q[2]),
+      .next_valid(next_valid[3]),
+      .next_first(next_first[3]),
+      .next_short(next_short[3]),
       .out_valid(valid[3]),
       .out_first(first[3]),
       .out_short(short_seq[3]),
@@ -127,7 +126,8 @@ module ykp_ifft2_path #(
       .Rotate(1'b0),
       .BypassShort(1'b0),
       .ScaleLong(1'b1),
-      .ScaleShort(1'b0)
+      .ScaleShort(1'b0),
+      .EarlyControl(1'b1)
   ) u_s64 (
       .clk(clk),
       .rst_n(rst_n),
@@ -191,6 +191,9 @@ module ykp_ifft2_path #(
       .in_short(short_seq[5]),
       .in_i(data_i[5]),
       .in_q(data_q[5]),
+      .next_valid(next_valid[6]),
+      .next_first(next_first[6]),
+      .next_short(next_short[6]),
       .out_valid(valid[6]),
       .out_first(first[6]),
       .out_short(short_seq[6]),
@@ -205,7 +208,8 @@ module ykp_ifft2_path #(
       .Rotate(1'b0),
       .BypassShort(1'b0),
       .ScaleLong(1'b1),
-      .ScaleShort(1'b1)
+      .ScaleShort(1'b1),
+      .EarlyControl(1'b1)
   ) u_s16 (
       .clk(clk),
       .rst_n(rst_n),
@@ -269,6 +273,9 @@ module ykp_ifft2_path #(
       .in_short(short_seq[8]),
       .in_i(data_i[8]),
       .in_q(data_q[8]),
+      .next_valid(next_valid[9]),
+      .next_first(next_first[9]),
+      .next_short(next_short[9]),
       .out_valid(valid[9]),
       .out_first(first[9]),
       .out_short(short_seq[9]),
@@ -283,7 +290,8 @@ module ykp_ifft2_path #(
       .Rotate(1'b0),
       .BypassShort(1'b0),
       .ScaleLong(1'b1),
-      .ScaleShort(1'b1)
+      .ScaleShort(1'b1),
+      .EarlyControl(1'b1)
   ) u_s4 (
       .clk(clk),
       .rst_n(rst_n),
@@ -347,6 +355,9 @@ module ykp_ifft2_path #(
       .in_short(short_seq[11]),
       .in_i(data_i[11]),
       .in_q(data_q[11]),
+      .next_valid(next_valid[12]),
+      .next_first(next_first[12]),
+      .next_short(next_short[12]),
       .out_valid(valid[12]),
       .out_first(first[12]),
       .out_short(short_seq[12]),
@@ -361,7 +372,8 @@ module ykp_ifft2_path #(
       .Rotate(1'b0),
       .BypassShort(1'b0),
       .ScaleLong(1'b1),
-      .ScaleShort(1'b1)
+      .ScaleShort(1'b1),
+      .EarlyControl(1'b1)
   ) u_s1 (
       .clk(clk),
       .rst_n(rst_n),

@@ -43,9 +43,12 @@ module ykp_ifft2_sdf #(
     logic short_seq;
   } tag_t;
 
-  // position in the transform
-  logic [PosW-1:0] pos;
+  // position in the transform, the butterfly and turn selects and the scaling
+  localparam int unsigned TurnBit = (LogDelay + 1 < PosW) ? LogDelay + 1 : PosW - 1;
+
   logic second;
+  logic turn;
+  logic scale;
 
   if (EarlyControl) begin : g_early
     // the previous stage gives the tag of the next input a cycle ahead, so the position and the
@@ -53,6 +56,8 @@ module ykp_ifft2_sdf #(
     logic [PosW-1:0] pos_q;
     logic [PosW-1:0] next_pos;
     logic second_q;
+    logic turn_q;
+    logic scale_q;
 
     assign next_pos = early_first ? '0 : (in_valid ? pos_q + PosW'(1) : pos_q);
 
@@ -60,16 +65,22 @@ module ykp_ifft2_sdf #(
       if (!rst_n) begin
         pos_q <= '0;
         second_q <= 1'b0;
+        turn_q <= 1'b0;
+        scale_q <= ScaleLong;
       end else begin
         pos_q <= next_pos;
         second_q <= early_valid && next_pos[LogDelay] && !(BypassShort && early_short);
+        turn_q <= next_pos[TurnBit];
+        scale_q <= early_short ? ScaleShort : ScaleLong;
       end
     end
 
-    assign pos = pos_q;
     assign second = second_q;
+    assign turn   = turn_q;
+    assign scale  = scale_q;
   end else begin : g_late
     logic [PosW-1:0] count_q;
+    logic [PosW-1:0] pos;
 
     assign pos = in_first ? '0 : count_q;
 
@@ -79,6 +90,8 @@ module ykp_ifft2_sdf #(
     end
 
     assign second = in_valid && pos[LogDelay] && !(BypassShort && in_short);
+    assign turn   = pos[TurnBit];
+    assign scale  = in_short ? ScaleShort : ScaleLong;
 
     logic unused_early;
     assign unused_early = ^{early_valid, early_first, early_short};
@@ -180,9 +193,9 @@ module ykp_ifft2_sdf #(
     return halve ? DataW'((value + WideW'(1)) >>> 1) : DataW'(value);
   endfunction
 
-  function automatic pair_t butterfly(input logic turn, input logic halve);
+  function automatic pair_t butterfly(input logic rotated, input logic halve);
     pair_t result;
-    if (turn) begin
+    if (rotated) begin
       result.sum_i  = shrink(WideW'(fb_i) - WideW'(in_q), halve);
       result.sum_q  = shrink(WideW'(fb_q) + WideW'(in_i), halve);
       result.diff_i = shrink(WideW'(fb_i) + WideW'(in_q), halve);
@@ -196,20 +209,21 @@ module ykp_ifft2_sdf #(
     return result;
   endfunction
 
-  logic  scale;
   pair_t plain;
   pair_t chosen;
 
-  assign scale = in_short ? ScaleShort : ScaleLong;
   assign plain = butterfly(1'b0, scale);
 
   if (Rotate) begin : g_turned
     pair_t turned;
 
     assign turned = butterfly(1'b1, scale);
-    assign chosen = pos[LogDelay+1] ? turned : plain;
+    assign chosen = turn ? turned : plain;
   end else begin : g_straight
     assign chosen = plain;
+
+    logic unused_turn;
+    assign unused_turn = turn;
   end
 
   assign wr_tag = in_tag;

@@ -11,6 +11,9 @@ module ykp_ifft2_twiddle #(
     input logic in_short,
     input logic signed [DataW-1:0] in_i,
     input logic signed [DataW-1:0] in_q,
+    output logic next_valid,
+    output logic next_first,
+    output logic next_short,
     output logic out_valid,
     output logic out_first,
     output logic out_short,
@@ -322,8 +325,12 @@ module ykp_ifft2_twiddle #(
     out_q <= bypass ? data_q_q[Stages-2] : high_q_q + HighW'(carry_q_q);
   end
 
-  assign out_valid = valid_q[Stages-1];
-  assign out_first = first_q[Stages-1];
-  assign out_short = short_q[Stages-1];
+  assign next_valid = valid_q[Stages-2];
+  assign next_first = first_q[Stages-2];
+  assign next_short = short_q[Stages-2];
+
+  assign out_valid  = valid_q[Stages-1];
+  assign out_first  = first_q[Stages-1];
+  assign out_short  = short_q[Stages-1];
 
 endmodule
