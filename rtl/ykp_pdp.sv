@@ -145,7 +145,6 @@ module ykp_pdp
   logic wr_en;
   logic [1:0] wr_target;
   tag_t pair_tag_q;
-  logic [PdpW:0] pair_q;
 
   assign wr_en = wr_tag_q.valid && !ctx_killed[wr_tag_q.parity];
   assign wr_target = {ctx_cell[wr_tag_q.parity], ctx_buf[wr_tag_q.parity]};
@@ -155,13 +154,20 @@ module ykp_pdp
     else pair_tag_q <= wr_tag_q;
   end
 
-  always_ff @(posedge clk) begin
-    pair_q <= {1'b0, wr_point_q[0]} + {1'b0, wr_point_q[1]};
-  end
-
-  // the low half of the total takes the pair, its carry joins the high half a cycle later
+  // the low half of the total takes the low half of the pair, and the carries join the high
+  // half a cycle later
   localparam int unsigned SumLowW = PdpSumW / 2;
   localparam int unsigned SumHighW = PdpSumW - SumLowW;
+  localparam int unsigned PointHighW = PdpW - SumLowW;
+
+  logic [SumLowW:0] pair_low_q;
+  logic [1:0][PointHighW-1:0] pair_parts_q;
+
+  always_ff @(posedge clk) begin
+    pair_low_q <= {1'b0, wr_point_q[0][SumLowW-1:0]} + {1'b0, wr_point_q[1][SumLowW-1:0]};
+    pair_parts_q[0] <= wr_point_q[0][PdpW-1:SumLowW];
+    pair_parts_q[1] <= wr_point_q[1][PdpW-1:SumLowW];
+  end
 
   logic sum_en;
   logic [SumLowW:0] low_next;
@@ -177,7 +183,7 @@ module ykp_pdp
 
   assign sum_en = pair_tag_q.valid && ctx_sum[pair_tag_q.parity];
   assign low_next = {1'b0, pair_tag_q.first ? SumLowW'(0) : sum_low_q} +
-      (SumLowW + 1)'(pair_q[SumLowW-1:0]);
+      (SumLowW + 1)'(pair_low_q[SumLowW-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,7 +207,8 @@ module ykp_pdp
       carry_q   <= low_next[SumLowW];
     end
     high_first_q <= pair_tag_q.first;
-    pair_high_q  <= pair_q[PdpW:SumLowW];
+    pair_high_q <= (PointHighW + 1)'(pair_parts_q[0]) + (PointHighW + 1)'(pair_parts_q[1]) +
+        (PointHighW + 1)'(pair_low_q[SumLowW]);
     if (high_en_q) begin
       sum_high_q <= (high_first_q ? '0 : sum_high_q) + SumHighW'(pair_high_q) + SumHighW'(carry_q);
     end
