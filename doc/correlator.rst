@@ -189,7 +189,7 @@ IFFT unit
      - 2 x 20
      - signed outputs, element 0 z[2·rev(p)], element 1 z[2·rev(p) + 1]
 
-The output pair of stream position p leaves 546 cycles after the input pair t = p, for both sizes. The 256-point transform passes the skipped stages as plain delays, which keeps the latency equal and lets transforms of different sizes follow one another. Delays of more than 4,096 bits are ``ykp_ram_2p`` (the two largest of each path), the others are registers. Control state is reset, and the memories' contents are ignored until they have been written once after reset.
+The output pair of stream position p leaves 550 cycles after the input pair t = p, for both sizes. The 256-point transform passes the skipped stages as plain delays, which keeps the latency equal and lets transforms of different sizes follow one another. Delays of more than 4,096 bits are ``ykp_ram_2p`` (the two largest of each path), the others are registers. Control state is reset, and the memories' contents are ignored until they have been written once after reset.
 
 Checks
 ~~~~~~

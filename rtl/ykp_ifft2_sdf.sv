@@ -43,58 +43,114 @@ module ykp_ifft2_sdf #(
     logic short_seq;
   } tag_t;
 
-  // position in the transform, the butterfly and turn selects and the scaling
+  // stage input, the position select and the scaling; a turning stage registers its input and
+  // turns v by +j there, so that its adders see no select ahead of them
   localparam int unsigned TurnBit = (LogDelay + 1 < PosW) ? LogDelay + 1 : PosW - 1;
 
+  logic x_valid;
+  logic x_first;
+  logic x_short;
+  logic signed [WideW-1:0] x_i;
+  logic signed [WideW-1:0] x_q;
   logic second;
-  logic turn;
   logic scale;
 
-  if (EarlyControl) begin : g_early
-    // the previous stage gives the tag of the next input a cycle ahead, so the position and the
-    // butterfly select are registers rather than logic behind the input's first flag
-    logic [PosW-1:0] pos_q;
-    logic [PosW-1:0] next_pos;
+  if (Rotate) begin : g_front
+    logic [PosW-1:0] count_q;
+    logic [PosW-1:0] pos;
+    logic second_in;
+    logic turn_in;
+    logic x_valid_q;
+    logic x_first_q;
+    logic x_short_q;
+    logic signed [WideW-1:0] x_i_q;
+    logic signed [WideW-1:0] x_q_q;
     logic second_q;
-    logic turn_q;
     logic scale_q;
 
-    assign next_pos = early_first ? '0 : (in_valid ? pos_q + PosW'(1) : pos_q);
+    assign pos = in_first ? '0 : count_q;
+    assign second_in = in_valid && pos[LogDelay] && !(BypassShort && in_short);
+    assign turn_in = second_in && pos[TurnBit];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pos_q <= '0;
-        second_q <= 1'b0;
-        turn_q <= 1'b0;
-        scale_q <= ScaleLong;
+        count_q   <= '0;
+        x_valid_q <= 1'b0;
+        x_first_q <= 1'b0;
+        second_q  <= 1'b0;
       end else begin
-        pos_q <= next_pos;
-        second_q <= early_valid && next_pos[LogDelay] && !(BypassShort && early_short);
-        turn_q <= next_pos[TurnBit];
-        scale_q <= early_short ? ScaleShort : ScaleLong;
+        if (in_valid) count_q <= pos + PosW'(1);
+        x_valid_q <= in_valid;
+        x_first_q <= in_valid & in_first;
+        second_q  <= second_in;
       end
     end
 
-    assign second = second_q;
-    assign turn   = turn_q;
-    assign scale  = scale_q;
-  end else begin : g_late
-    logic [PosW-1:0] count_q;
-    logic [PosW-1:0] pos;
-
-    assign pos = in_first ? '0 : count_q;
-
     always_ff @(posedge clk) begin
-      if (!rst_n) count_q <= '0;
-      else if (in_valid) count_q <= pos + PosW'(1);
+      x_short_q <= in_short;
+      scale_q <= in_short ? ScaleShort : ScaleLong;
+      x_i_q <= turn_in ? -WideW'(in_q) : WideW'(in_i);
+      x_q_q <= turn_in ? WideW'(in_i) : WideW'(in_q);
     end
 
-    assign second = in_valid && pos[LogDelay] && !(BypassShort && in_short);
-    assign turn   = pos[TurnBit];
-    assign scale  = in_short ? ScaleShort : ScaleLong;
+    assign x_valid = x_valid_q;
+    assign x_first = x_first_q;
+    assign x_short = x_short_q;
+    assign x_i = x_i_q;
+    assign x_q = x_q_q;
+    assign second = second_q;
+    assign scale = scale_q;
 
     logic unused_early;
     assign unused_early = ^{early_valid, early_first, early_short};
+  end else begin : g_direct
+    assign x_valid = in_valid;
+    assign x_first = in_first;
+    assign x_short = in_short;
+    assign x_i = WideW'(in_i);
+    assign x_q = WideW'(in_q);
+
+    if (EarlyControl) begin : g_early
+      // the previous stage gives the tag of the next input a cycle ahead, so the position and
+      // the butterfly select are registers rather than logic behind the input's first flag
+      logic [PosW-1:0] pos_q;
+      logic [PosW-1:0] next_pos;
+      logic second_q;
+      logic scale_q;
+
+      assign next_pos = early_first ? '0 : (in_valid ? pos_q + PosW'(1) : pos_q);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          pos_q <= '0;
+          second_q <= 1'b0;
+          scale_q <= ScaleLong;
+        end else begin
+          pos_q <= next_pos;
+          second_q <= early_valid && next_pos[LogDelay] && !(BypassShort && early_short);
+          scale_q <= early_short ? ScaleShort : ScaleLong;
+        end
+      end
+
+      assign second = second_q;
+      assign scale  = scale_q;
+    end else begin : g_late
+      logic [PosW-1:0] count_q;
+      logic [PosW-1:0] pos;
+
+      assign pos = in_first ? '0 : count_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) count_q <= '0;
+        else if (in_valid) count_q <= pos + PosW'(1);
+      end
+
+      assign second = in_valid && pos[LogDelay] && !(BypassShort && in_short);
+      assign scale  = in_short ? ScaleShort : ScaleLong;
+
+      logic unused_early;
+      assign unused_early = ^{early_valid, early_first, early_short};
+    end
   end
 
   // feedback memory
@@ -106,7 +162,7 @@ module ykp_ifft2_sdf #(
   logic signed [DataW-1:0] wr_i;
   logic signed [DataW-1:0] wr_q;
 
-  assign in_tag = '{valid: in_valid, first: in_valid & in_first, short_seq: in_short};
+  assign in_tag = '{valid: x_valid, first: x_valid & x_first, short_seq: x_short};
 
   if (UseRam) begin : g_ram
     logic [PtrW-1:0] wr_ptr_q;
@@ -178,8 +234,7 @@ module ykp_ifft2_sdf #(
     assign fb_q   = $signed(data_q_q[Delay-1]);
   end
 
-  // butterfly, with the input turned by +j in the lower half of a radix-2^2 pair. Both forms
-  // are built and chosen at the end, so the position select stays off the adders.
+  // butterfly
   typedef struct packed {
     logic signed [DataW-1:0] sum_i;
     logic signed [DataW-1:0] sum_q;
@@ -193,42 +248,16 @@ module ykp_ifft2_sdf #(
     return halve ? DataW'((value + WideW'(1)) >>> 1) : DataW'(value);
   endfunction
 
-  function automatic pair_t butterfly(input logic rotated, input logic halve);
-    pair_t result;
-    if (rotated) begin
-      result.sum_i  = shrink(WideW'(fb_i) - WideW'(in_q), halve);
-      result.sum_q  = shrink(WideW'(fb_q) + WideW'(in_i), halve);
-      result.diff_i = shrink(WideW'(fb_i) + WideW'(in_q), halve);
-      result.diff_q = shrink(WideW'(fb_q) - WideW'(in_i), halve);
-    end else begin
-      result.sum_i  = shrink(WideW'(fb_i) + WideW'(in_i), halve);
-      result.sum_q  = shrink(WideW'(fb_q) + WideW'(in_q), halve);
-      result.diff_i = shrink(WideW'(fb_i) - WideW'(in_i), halve);
-      result.diff_q = shrink(WideW'(fb_q) - WideW'(in_q), halve);
-    end
-    return result;
-  endfunction
+  pair_t butterfly;
 
-  pair_t plain;
-  pair_t chosen;
-
-  assign plain = butterfly(1'b0, scale);
-
-  if (Rotate) begin : g_turned
-    pair_t turned;
-
-    assign turned = butterfly(1'b1, scale);
-    assign chosen = turn ? turned : plain;
-  end else begin : g_straight
-    assign chosen = plain;
-
-    logic unused_turn;
-    assign unused_turn = turn;
-  end
+  assign butterfly.sum_i = shrink(WideW'(fb_i) + x_i, scale);
+  assign butterfly.sum_q = shrink(WideW'(fb_q) + x_q, scale);
+  assign butterfly.diff_i = shrink(WideW'(fb_i) - x_i, scale);
+  assign butterfly.diff_q = shrink(WideW'(fb_q) - x_q, scale);
 
   assign wr_tag = in_tag;
-  assign wr_i   = second ? chosen.diff_i : in_i;
-  assign wr_q   = second ? chosen.diff_q : in_q;
+  assign wr_i = second ? butterfly.diff_i : DataW'(x_i);
+  assign wr_q = second ? butterfly.diff_q : DataW'(x_q);
 
   // output register
   tag_t out_tag_q;
@@ -239,8 +268,8 @@ module ykp_ifft2_sdf #(
   end
 
   always_ff @(posedge clk) begin
-    out_i <= second ? chosen.sum_i : fb_i;
-    out_q <= second ? chosen.sum_q : fb_q;
+    out_i <= second ? butterfly.sum_i : fb_i;
+    out_q <= second ? butterfly.sum_q : fb_q;
   end
 
   assign next_valid = fb_tag.valid;

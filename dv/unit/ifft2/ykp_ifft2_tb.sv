@@ -6,7 +6,7 @@ module ykp_ifft2_tb;
   localparam int unsigned DataW = 20;
   localparam int unsigned MaxFrames = 64;
   localparam int unsigned MaxPairs = MaxFrames * FftLong / 2;
-  localparam int unsigned Latency = 546;
+  localparam int unsigned Latency = 550;
   localparam int unsigned TimeoutCycles = 1000000;
 
   logic clk;
