@@ -61,10 +61,10 @@ Fixed-point model
 ``dv/model/ykp_model.py CASE.json LANEDIR`` reads the lane files and computes the records that the block must write, with no cycle timing. The arithmetic is in ``ykp_fixed.py`` and follows the datapath specification step by step:
 
 - front end: per antenna, samples p0 to p0 + E after the matched marker, the NCO with its 512-entry quarter-wave table, the three halfband stages and the final stage with their coefficients, shifts and saturation, the kept outputs from K0 and the block peak per repetition;
-- forward FFT: normalization from the block peak, radix-2² decimation in frequency with halving butterflies rounded half away from zero, exact ±j, twiddles rounded to 16 bits and products rounded half away from zero, the block exponent L − s and the stored occupied bins;
+- forward FFT: normalization from the block peak, the halving count from the block energy, radix-2² decimation in frequency with the first h stages halving with ties to even, exact ±j, saturation of every butterfly output and twiddle product with the block's saturation mark, twiddles rounded to 16 bits and products rounded with ties to even, the block exponent h − s and the stored occupied bins;
 - scheduler: e_max over the antennas and repetitions, align_shift for each item, items in root, antenna, repetition order;
 - correlator: alignment, conjugate multiply, the two-path IFFT with its first split stage, the scaled and unscaled stages and the twiddle table, point power and saturating combine, and the total;
-- detector: pre-threshold, noise count and sum, group threshold by cross-multiplication, windows from K, Q(X) and B(X), peak search, thresholds A and B, the sidelobe rule, the interpolation and the timing advance;
+- detector: pre-threshold, noise count and sum, group threshold by cross-multiplication, windows from K, Q(X) and B(X), peak search, thresholds A and B, the guard from ``GUARD`` cut to the window length, the sidelobe rule with the envelope E(d) computed from its formula, the interpolation and the timing advance;
 - records: detections in root and preamble order, then the summary, sequence numbers per cell and descriptor error records.
 
 Descriptor handling is modelled at the level the test cases need. An invalid descriptor gives an error record with code 1 when it is fetched. A valid descriptor is taken for capture when the previous occasion of the cell starts, and it is late (error code 2) when its start subframe does not lie ahead of that occasion's. The records of an occasion are placed after the error records produced before its capture ends plus an estimate of its processing time (the first transform, its IFFTs and its detection, with the other cell idle). Records beyond the ring size are dropped, because a test does not advance ``RRING_RD``. Expiry, abort, overrun, AXI error responses, reset and report-queue overflow are not modelled, and a capture whose stream ends early is reported as incomplete.
@@ -74,7 +74,7 @@ Floating-point model
 
 ``dv/model/ykp_float.py CASE.json [--lanes DIR]`` applies the method with exact arithmetic: CP removal at the descriptor's timing, mixing by the descriptor's frequency shift, decimation by ideal filtering (the in-band bins of the N-point DFT divided by the ratio), multiplication by the conjugate of the exact root spectrum, zero-padding by frequency into the M-point inverse transform, the PDP over antennas and repetitions, the noise as the mean below the pre-threshold, thresholds A and B, windows at their exact positions, the sidelobe rule and three-point interpolation. Its powers are in the units of the fixed-point PDP times 2^(2·e_max + 2K).
 
-``dv/model/ykp_accuracy.py`` compares the two models over generated occasions (long and short, one or two roots, Ncs from 0 to 419, one to three UEs from −8 to 10 dB with random delay, frequency offset and a second tap, random input level) and over noise-only occasions. It prints every occasion whose detected sets differ and reports the match rate, the power and timing-advance differences of the common detections and the false-alarm rate per window against the accuracy targets. With ``--delay-sweep STEPS`` it instead moves one UE at 20 dB over fractional delays of 0 to 10 samples and reports both models' timing advance and peak power.
+``dv/model/ykp_accuracy.py`` compares the two models over generated occasions (long and short, one or two roots, Ncs from 0 to 419, one to three UEs from −8 to 10 dB with random delay, frequency offset and a second tap, random input level) and over noise-only occasions. It prints every occasion whose detected sets differ and reports the match rate, the power and timing-advance differences of the common detections and the false-alarm rate per window against the accuracy targets. With ``--budget`` it also prints the error budget: for each stage (front end, forward FFT, root and IFFT, alignment and combining, detector) the fixed-point chain runs up to that stage and the floating-point method after it, and the peak power of the detections common with the floating-point model is compared in mean, rms, 99th percentile and largest difference. ``make accuracy`` prints the same budget for its signal occasions. With ``--delay-sweep STEPS`` it instead moves one UE at 20 dB over fractional delays of 0 to 10 samples and reports both models' timing advance and peak power.
 
 Unit testbenches
 ----------------
@@ -189,8 +189,8 @@ Results
      - every stream bit exact, every bin within one LSB of the NumPy DFT
    * - ``rootgen`` with ``--all``, seed 11 (team simulator) and 12 (Verilator)
      - all 838 long and 138 short roots bit exact and within one LSB of the NumPy DFT
-   * - ``fft_core``, seeds 1 to 7, both simulators
-     - every bin bit exact; error energy at least 28.8 dB below the frame energy, stored energy up to 1.9 % above the exact one for noise and 5.8 % for a full-scale impulse
+   * - ``fft_core``, seeds 1 to 7 (team simulator) and seed 1 (Verilator)
+     - every bin, exponent and saturation mark bit exact. Signal-to-rounding ratio at least 54.8 dB for noise (58.4 dB at 256 points), 56.6 dB for clean preambles (59.8 dB), 59.4 dB for a strong chirp with one 30 dB weaker (62.6 dB), whose weak chirp keeps 29.4 to 35.2 dB, and 71.0 dB for a full-scale impulse. Stored energy times 4^e within 0.03 % of M·E for every frame that does not saturate. Every 1,024-point tone saturates and keeps 26 to 52 % of its energy; no noise, preamble or impulse frame saturates
    * - ``ifft2``, seeds 1 to 7, both simulators
      - every output bit exact
    * - ``decim``, seeds 1 to 7, both simulators
