@@ -6,6 +6,7 @@ ykp_cap_evt_if.sv
 ykp_cap_wr_if.sv
 ykp_fe_stat_if.sv
 ykp_fft_done_if.sv
+ykp_fft_stat_if.sv
 ykp_fft_job_if.sv
 ykp_half_if.sv
 ykp_item_if.sv
@@ -27,6 +28,7 @@ ykp_corr_queue.sv
 ykp_decim.sv
 ykp_decim_final.sv
 ykp_decim_hb.sv
+ykp_decim_taps.sv
 ykp_desc_fetch.sv
 ykp_det.sv
 ykp_det_eval.sv
@@ -59,6 +61,7 @@ ykp_nco.sv
 ykp_pdp.sv
 ykp_ram_1p.sv
 ykp_ram_2p.sv
+ykp_ram_dp.sv
 ykp_regs.sv
 ykp_rootgen.sv
 ykp_rootgen_lane.sv

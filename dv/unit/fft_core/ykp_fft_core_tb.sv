@@ -4,8 +4,8 @@ module ykp_fft_core_tb;
 
   localparam int unsigned MaxFrames = 64;
   localparam int unsigned MaxPoints = MaxFrames * FftLong;
-  localparam int unsigned LatencyLong = 1060;
-  localparam int unsigned LatencyShort = 284;
+  localparam int unsigned LatencyLong = 1065;
+  localparam int unsigned LatencyShort = 288;
   localparam int unsigned TimeoutCycles = 1000000;
 
   logic clk;
@@ -14,6 +14,7 @@ module ykp_fft_core_tb;
   logic in_first;
   logic in_short;
   logic signed [4:0] in_shift;
+  logic [3:0] in_halvings;
   cplx_t in_data;
   logic long_idle;
   logic out_valid;
@@ -21,21 +22,24 @@ module ykp_fft_core_tb;
   logic [PointW-1:0] out_bin;
   cplx_t out_data;
   exp_t out_exponent;
+  logic out_saturated;
 
   ykp_fft_core u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (in_valid),
-      .in_first    (in_first),
-      .in_short    (in_short),
-      .in_shift    (in_shift),
-      .in_data     (in_data),
-      .long_idle   (long_idle),
-      .out_valid   (out_valid),
-      .out_first   (out_first),
-      .out_bin     (out_bin),
-      .out_data    (out_data),
-      .out_exponent(out_exponent)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_valid),
+      .in_first     (in_first),
+      .in_short     (in_short),
+      .in_shift     (in_shift),
+      .in_halvings  (in_halvings),
+      .in_data      (in_data),
+      .long_idle    (long_idle),
+      .out_valid    (out_valid),
+      .out_first    (out_first),
+      .out_bin      (out_bin),
+      .out_data     (out_data),
+      .out_exponent (out_exponent),
+      .out_saturated(out_saturated)
   );
 
   initial clk = 1'b0;
@@ -43,12 +47,16 @@ module ykp_fft_core_tb;
 
   // vectors
   int unsigned frame_count;
+  string frame_kind[MaxFrames];
   bit frame_short[MaxFrames];
   int frame_shift[MaxFrames];
+  int frame_halvings[MaxFrames];
   int frame_exponent[MaxFrames];
+  bit frame_saturated[MaxFrames];
   int unsigned frame_gap[MaxFrames];
-  real frame_energy[MaxFrames];
-  real frame_parseval[MaxFrames];
+  real frame_input_energy[MaxFrames];
+  real frame_low[MaxFrames];
+  real frame_high[MaxFrames];
   real frame_error_db[MaxFrames];
   int unsigned frame_base[MaxFrames];
   logic [31:0] in_words[MaxPoints];
@@ -86,20 +94,26 @@ module ykp_fft_core_tb;
     base = 0;
     for (int f = 0; f < frame_count; f++) begin
       int unsigned short_flag;
+      int unsigned saturated_flag;
       code = $fscanf(
           fd,
-          "%d %d %d %d %f %f %f",
+          "%s %d %d %d %d %d %d %f %f %f %f",
+          frame_kind[f],
           short_flag,
           frame_shift[f],
+          frame_halvings[f],
           frame_exponent[f],
+          saturated_flag,
           frame_gap[f],
-          frame_energy[f],
-          frame_parseval[f],
+          frame_input_energy[f],
+          frame_low[f],
+          frame_high[f],
           frame_error_db[f]
       );
-      if (code != 7) $fatal(1, "bad frame header %0d", f);
+      if (code != 11) $fatal(1, "bad frame header %0d", f);
       frame_short[f] = short_flag != 0;
-      frame_base[f]  = base;
+      frame_saturated[f] = saturated_flag != 0;
+      frame_base[f] = base;
       for (int unsigned p = 0; p < points_of(f); p++) begin
         code = $fscanf(fd, "%h", in_words[base+p]);
         if (code != 1) $fatal(1, "bad sample in frame %0d", f);
@@ -129,20 +143,27 @@ module ykp_fft_core_tb;
   real energy;
   real error;
 
+  // Parseval within the block exponent: stored energy times 4^e against M times the input energy
   task automatic finish_frame();
-    real parseval;
+    real exact;
+    real ratio;
     real error_db;
     bit  ok;
     ok = mismatches == 0;
-    if (frame_energy[cur_frame] > 0.0) begin
-      parseval = (energy - frame_energy[cur_frame]) / frame_energy[cur_frame];
-      if (parseval < 0.0) parseval = -parseval;
-      error_db = 10.0 * $log10((error + 1.0e-30) / frame_energy[cur_frame]);
-      if (parseval > frame_parseval[cur_frame] || error_db > frame_error_db[cur_frame]) begin
+    exact = real'(points_of(cur_frame)) * frame_input_energy[cur_frame] *
+        (2.0 ** (-2.0 * real'(frame_exponent[cur_frame])));
+    if (exact > 0.0) begin
+      ratio = energy / exact;
+      error_db = 10.0 * $log10((error + 1.0e-30) / exact);
+      $display("frame %0d %s M=%0d e=%0d%s: signal-to-rounding %.1f dB, energy x 4^e / (M E) %.5f",
+               cur_frame, frame_kind[cur_frame], points_of(cur_frame), frame_exponent[cur_frame],
+               frame_saturated[cur_frame] ? " saturated" : "", -error_db, ratio);
+      if (ratio < frame_low[cur_frame] || ratio > frame_high[cur_frame] ||
+          error_db > frame_error_db[cur_frame]) begin
         ok = 1'b0;
         if (printed < 20) begin
-          $error("frame %0d: energy off by %f, error %f dB against numpy", cur_frame, parseval,
-                 error_db);
+          $error("frame %0d: energy ratio %f outside %f to %f, error %f dB against numpy",
+                 cur_frame, ratio, frame_low[cur_frame], frame_high[cur_frame], error_db);
           printed++;
         end
       end
@@ -164,7 +185,9 @@ module ykp_fft_core_tb;
       int unsigned index;
       real diff_re;
       real diff_im;
+      logic want_saturated;
       index = frame_base[cur_frame] + position;
+      want_saturated = position == points_of(cur_frame) - 1 && frame_saturated[cur_frame];
       if (!out_valid || out_first) begin
         mismatches++;
         if (printed < 20) begin
@@ -174,13 +197,14 @@ module ykp_fft_core_tb;
         finish_frame();
       end else begin
         if (out_bin !== PointW'(want_bin[index]) || out_data !== want_data[index] ||
-            out_exponent !== exp_t'(frame_exponent[cur_frame])) begin
+            out_exponent !== exp_t'(frame_exponent[cur_frame]) ||
+            out_saturated !== want_saturated) begin
           mismatches++;
           if (printed < 20) begin
-            $error("frame %0d position %0d: bin %0d data %h exponent %0d", cur_frame, position,
-                   out_bin, out_data, out_exponent);
-            $display("  expected bin %0d data %h exponent %0d", want_bin[index], want_data[index],
-                     frame_exponent[cur_frame]);
+            $error("frame %0d position %0d: bin %0d data %h exponent %0d saturated %b", cur_frame,
+                   position, out_bin, out_data, out_exponent, out_saturated);
+            $display("  expected bin %0d data %h exponent %0d saturated %b", want_bin[index],
+                     want_data[index], frame_exponent[cur_frame], want_saturated);
             printed++;
           end
         end
@@ -206,11 +230,11 @@ module ykp_fft_core_tb;
         error = 0.0;
         index = frame_base[cur_frame];
         if (out_bin !== PointW'(want_bin[index]) || out_data !== want_data[index] ||
-            out_exponent !== exp_t'(frame_exponent[cur_frame])) begin
+            out_exponent !== exp_t'(frame_exponent[cur_frame]) || out_saturated !== 1'b0) begin
           mismatches++;
           if (printed < 20) begin
-            $error("frame %0d first bin: bin %0d data %h exponent %0d", cur_frame, out_bin,
-                   out_data, out_exponent);
+            $error("frame %0d first bin: bin %0d data %h exponent %0d saturated %b", cur_frame,
+                   out_bin, out_data, out_exponent, out_saturated);
             $display("  expected bin %0d data %h exponent %0d", want_bin[index], want_data[index],
                      frame_exponent[cur_frame]);
             printed++;
@@ -246,7 +270,8 @@ module ykp_fft_core_tb;
     in_first = 1'b0;
     in_short = 1'b0;
     in_shift = '0;
-    in_data  = '0;
+    in_halvings = '0;
+    in_data = '0;
   endtask
 
   task automatic drive_frame(int unsigned frame, int unsigned stop_after);
@@ -260,7 +285,8 @@ module ykp_fft_core_tb;
       in_first = p == 0;
       in_short = frame_short[frame];
       in_shift = 5'(frame_shift[frame]);
-      in_data  = in_words[frame_base[frame]+p];
+      in_halvings = 4'(frame_halvings[frame]);
+      in_data = in_words[frame_base[frame]+p];
       if (p == 0 && stop_after >= points) begin
         due_cycle.push_back(cycle + (frame_short[frame] ? LatencyShort : LatencyLong));
         due_frame.push_back(frame);
