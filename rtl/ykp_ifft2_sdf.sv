@@ -4,7 +4,8 @@ module ykp_ifft2_sdf #(
     parameter bit Rotate = 1'b0,
     parameter bit BypassShort = 1'b0,
     parameter bit ScaleLong = 1'b1,
-    parameter bit ScaleShort = 1'b1
+    parameter bit ScaleShort = 1'b1,
+    parameter bit EarlyControl = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,12 @@ module ykp_ifft2_sdf #(
     input logic in_short,
     input logic signed [DataW-1:0] in_i,
     input logic signed [DataW-1:0] in_q,
+    input logic early_valid,
+    input logic early_first,
+    input logic early_short,
+    output logic next_valid,
+    output logic next_first,
+    output logic next_short,
     output logic out_valid,
     output logic out_first,
     output logic out_short,
@@ -36,25 +43,114 @@ module ykp_ifft2_sdf #(
     logic short_seq;
   } tag_t;
 
-  // position in the transform
-  logic [PosW-1:0] count_q;
-  logic [PosW-1:0] pos;
+  // stage input, the position select and the scaling; a turning stage registers its input and
+  // turns v by +j there, so that its adders see no select ahead of them
+  localparam int unsigned TurnBit = (LogDelay + 1 < PosW) ? LogDelay + 1 : PosW - 1;
+
+  logic x_valid;
+  logic x_first;
+  logic x_short;
+  logic signed [WideW-1:0] x_i;
+  logic signed [WideW-1:0] x_q;
   logic second;
-  logic rotate;
+  logic scale;
 
-  assign pos = in_first ? '0 : count_q;
+  if (Rotate) begin : g_front
+    logic [PosW-1:0] count_q;
+    logic [PosW-1:0] pos;
+    logic second_in;
+    logic turn_in;
+    logic x_valid_q;
+    logic x_first_q;
+    logic x_short_q;
+    logic signed [WideW-1:0] x_i_q;
+    logic signed [WideW-1:0] x_q_q;
+    logic second_q;
+    logic scale_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) count_q <= '0;
-    else if (in_valid) count_q <= pos + PosW'(1);
-  end
+    assign pos = in_first ? '0 : count_q;
+    assign second_in = in_valid && pos[LogDelay] && !(BypassShort && in_short);
+    assign turn_in = second_in && pos[TurnBit];
 
-  assign second = in_valid && pos[LogDelay] && !(BypassShort && in_short);
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count_q   <= '0;
+        x_valid_q <= 1'b0;
+        x_first_q <= 1'b0;
+        second_q  <= 1'b0;
+      end else begin
+        if (in_valid) count_q <= pos + PosW'(1);
+        x_valid_q <= in_valid;
+        x_first_q <= in_valid & in_first;
+        second_q  <= second_in;
+      end
+    end
 
-  if (Rotate) begin : g_rotate
-    assign rotate = pos[LogDelay+1];
-  end else begin : g_plain
-    assign rotate = 1'b0;
+    always_ff @(posedge clk) begin
+      x_short_q <= in_short;
+      scale_q <= in_short ? ScaleShort : ScaleLong;
+      x_i_q <= turn_in ? -WideW'(in_q) : WideW'(in_i);
+      x_q_q <= turn_in ? WideW'(in_i) : WideW'(in_q);
+    end
+
+    assign x_valid = x_valid_q;
+    assign x_first = x_first_q;
+    assign x_short = x_short_q;
+    assign x_i = x_i_q;
+    assign x_q = x_q_q;
+    assign second = second_q;
+    assign scale = scale_q;
+
+    logic unused_early;
+    assign unused_early = ^{early_valid, early_first, early_short};
+  end else begin : g_direct
+    assign x_valid = in_valid;
+    assign x_first = in_first;
+    assign x_short = in_short;
+    assign x_i = WideW'(in_i);
+    assign x_q = WideW'(in_q);
+
+    if (EarlyControl) begin : g_early
+      // the previous stage gives the tag of the next input a cycle ahead, so the position and
+      // the butterfly select are registers rather than logic behind the input's first flag
+      logic [PosW-1:0] pos_q;
+      logic [PosW-1:0] next_pos;
+      logic second_q;
+      logic scale_q;
+
+      assign next_pos = early_first ? '0 : (in_valid ? pos_q + PosW'(1) : pos_q);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          pos_q <= '0;
+          second_q <= 1'b0;
+          scale_q <= ScaleLong;
+        end else begin
+          pos_q <= next_pos;
+          second_q <= early_valid && next_pos[LogDelay] && !(BypassShort && early_short);
+          scale_q <= early_short ? ScaleShort : ScaleLong;
+        end
+      end
+
+      assign second = second_q;
+      assign scale  = scale_q;
+    end else begin : g_late
+      logic [PosW-1:0] count_q;
+      logic [PosW-1:0] pos;
+
+      assign pos = in_first ? '0 : count_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) count_q <= '0;
+        else if (in_valid) count_q <= pos + PosW'(1);
+      end
+
+      assign second = in_valid && pos[LogDelay] && !(BypassShort && in_short);
+      assign scale  = in_short ? ScaleShort : ScaleLong;
+
+      logic unused_early;
+      assign unused_early = ^{early_valid, early_first, early_short};
+    end
   end
 
   // feedback memory
@@ -66,7 +162,7 @@ module ykp_ifft2_sdf #(
   logic signed [DataW-1:0] wr_i;
   logic signed [DataW-1:0] wr_q;
 
-  assign in_tag = '{valid: in_valid, first: in_valid & in_first, short_seq: in_short};
+  assign in_tag = '{valid: x_valid, first: x_valid & x_first, short_seq: x_short};
 
   if (UseRam) begin : g_ram
     logic [PtrW-1:0] wr_ptr_q;
@@ -138,28 +234,13 @@ module ykp_ifft2_sdf #(
     assign fb_q   = $signed(data_q_q[Delay-1]);
   end
 
-  // butterfly, with the input turned by +j in the lower half of a radix-2^2 pair
-  logic scale;
-  logic signed [WideW-1:0] sum_i;
-  logic signed [WideW-1:0] sum_q;
-  logic signed [WideW-1:0] diff_i;
-  logic signed [WideW-1:0] diff_q;
-
-  assign scale = in_short ? ScaleShort : ScaleLong;
-
-  always_comb begin
-    if (rotate) begin
-      sum_i  = WideW'(fb_i) - WideW'(in_q);
-      sum_q  = WideW'(fb_q) + WideW'(in_i);
-      diff_i = WideW'(fb_i) + WideW'(in_q);
-      diff_q = WideW'(fb_q) - WideW'(in_i);
-    end else begin
-      sum_i  = WideW'(fb_i) + WideW'(in_i);
-      sum_q  = WideW'(fb_q) + WideW'(in_q);
-      diff_i = WideW'(fb_i) - WideW'(in_i);
-      diff_q = WideW'(fb_q) - WideW'(in_q);
-    end
-  end
+  // butterfly
+  typedef struct packed {
+    logic signed [DataW-1:0] sum_i;
+    logic signed [DataW-1:0] sum_q;
+    logic signed [DataW-1:0] diff_i;
+    logic signed [DataW-1:0] diff_q;
+  } pair_t;
 
   // halving rounds half up; without it the stage relies on the headroom of the data width
   function automatic logic signed [DataW-1:0] shrink(input logic signed [WideW-1:0] value,
@@ -167,9 +248,16 @@ module ykp_ifft2_sdf #(
     return halve ? DataW'((value + WideW'(1)) >>> 1) : DataW'(value);
   endfunction
 
+  pair_t butterfly;
+
+  assign butterfly.sum_i = shrink(WideW'(fb_i) + x_i, scale);
+  assign butterfly.sum_q = shrink(WideW'(fb_q) + x_q, scale);
+  assign butterfly.diff_i = shrink(WideW'(fb_i) - x_i, scale);
+  assign butterfly.diff_q = shrink(WideW'(fb_q) - x_q, scale);
+
   assign wr_tag = in_tag;
-  assign wr_i   = second ? shrink(diff_i, scale) : in_i;
-  assign wr_q   = second ? shrink(diff_q, scale) : in_q;
+  assign wr_i = second ? butterfly.diff_i : DataW'(x_i);
+  assign wr_q = second ? butterfly.diff_q : DataW'(x_q);
 
   // output register
   tag_t out_tag_q;
@@ -180,12 +268,16 @@ module ykp_ifft2_sdf #(
   end
 
   always_ff @(posedge clk) begin
-    out_i <= second ? shrink(sum_i, scale) : fb_i;
-    out_q <= second ? shrink(sum_q, scale) : fb_q;
+    out_i <= second ? butterfly.sum_i : fb_i;
+    out_q <= second ? butterfly.sum_q : fb_q;
   end
 
-  assign out_valid = out_tag_q.valid;
-  assign out_first = out_tag_q.first;
-  assign out_short = out_tag_q.short_seq;
+  assign next_valid = fb_tag.valid;
+  assign next_first = fb_tag.first;
+  assign next_short = fb_tag.short_seq;
+
+  assign out_valid  = out_tag_q.valid;
+  assign out_first  = out_tag_q.first;
+  assign out_short  = out_tag_q.short_seq;
 
 endmodule
