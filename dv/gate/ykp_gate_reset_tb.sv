@@ -1,7 +1,7 @@
-// The netlist starts with every register unknown. After a synchronous reset with idle inputs, every
-// handshake and interrupt output must be known in each cycle of the reset's last half and of the
-// cycles after it.
 module ykp_gate_reset_tb;
+
+  timeunit 1ns;
+  timeprecision 1ps;
 
   localparam int unsigned ResetCycles = 16;
   localparam int unsigned CheckedCycles = 256;
@@ -94,6 +94,7 @@ module ykp_gate_reset_tb;
       .irq           (irq)
   );
 
+  // handshake and interrupt outputs
   logic [NumLanes+9:0] controls;
   assign controls = {
     lane_tready,
@@ -117,6 +118,8 @@ module ykp_gate_reset_tb;
     end
   endtask
 
+  // every register of the netlist starts unknown, and the controls must be known from the second
+  // half of the reset on
   initial begin
     for (int unsigned cycle = 0; cycle < ResetCycles; cycle++) begin
       @(posedge clk);
