@@ -51,6 +51,8 @@ REG = {
     "CNT_RPT_ERROR": 0x60,
     "CNT_STREAM_ERROR": 0x64,
     "CNT_EXPIRED": 0x68,
+    "GUARD": 0x6C,
+    "CNT_FFT_SAT": 0x70,
 }
 REG_RESET = {
     "THRESH_A": 0x0A00,
@@ -59,6 +61,7 @@ REG_RESET = {
     "PRE_THRESH": 0x0200,
     "BUDGET": 80000,
     "WEIGHT": 1,
+    "GUARD": 2,
 }
 ID_VALUE = 0x594B5001
 

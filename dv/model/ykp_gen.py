@@ -192,6 +192,8 @@ def apb_script(case):
         write("RRING_LOG2", cell["rring_log2"])
         for name in ("THRESH_A", "THRESH_B", "SIDELOBE", "PRE_THRESH", "BUDGET", "WEIGHT"):
             write(name, cell["regs"][name])
+        if cell["regs"]["GUARD"] != common.REG_RESET["GUARD"]:
+            write("GUARD", cell["regs"]["GUARD"])
         if "IRQ_ENABLE" in cell["regs"]:
             write("IRQ_ENABLE", cell["regs"]["IRQ_ENABLE"])
         write("DRING_PROD", len(cell["descriptors"]))

@@ -30,7 +30,7 @@ module tb;
   localparam logic [11:0] RegCntDropped = 12'h54;
   localparam logic [11:0] RegCntDescError = 12'h5C;
   localparam logic [11:0] RegCntStreamError = 12'h64;
-  localparam logic [11:0] RegLastCell = 12'h68;
+  localparam logic [11:0] RegLastCell = 12'h70;
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegLaneErrors = 12'h010;
   localparam logic [31:0] IdValue = 32'h594B_5001;
@@ -956,6 +956,8 @@ module tb;
       add_reg({p, "CNT_RPT_ERROR"}, b + 12'h60, AccClear, 0, 32'h0);
       add_reg({p, "CNT_STREAM_ERROR"}, b + 12'h64, AccClear, 0, 32'h0);
       add_reg({p, "CNT_EXPIRED"}, b + 12'h68, AccClear, 0, 32'h0);
+      add_reg({p, "GUARD"}, b + 12'h6C, AccRw, 2, 32'h0000_0003);
+      add_reg({p, "CNT_FFT_SAT"}, b + 12'h70, AccClear, 0, 32'h0);
     end
   endfunction
 
