@@ -136,6 +136,8 @@ module ykp_tb_perf_mon
   longint unsigned abort_bound[Cells];
   bit abort_checked[Cells];
   bit latency_measured[Cells];
+  bit join_checked[Cells];
+  int unsigned join_bound[Cells];
   reg_check_t reg_checks[$];
   relaxed_t relaxed[int unsigned];
 
@@ -185,6 +187,16 @@ module ykp_tb_perf_mon
   int unsigned run_cell;
   int unsigned run_length;
 
+  // wait of a cell that becomes eligible, in items of the other cell
+  bit was_eligible[Cells];
+  bit join_open[Cells];
+  bit join_contended[Cells];
+  int unsigned join_others[Cells];
+  longint unsigned join_start[Cells];
+  int unsigned joins[Cells];
+  int unsigned join_worst[Cells];
+  longint unsigned join_worst_cycle[Cells];
+
   // expiry figures
   longint unsigned expired_tokens[Cells];
   longint unsigned aborted_tokens[Cells];
@@ -230,6 +242,8 @@ module ykp_tb_perf_mon
       last_response[c] = 0;
       abort_open[c] = 0;
       w_count[c] = 0;
+      was_eligible[c] = 0;
+      join_open[c] = 0;
       third_pending_key[c].delete();
       third_pending_cycle[c].delete();
     end
@@ -266,6 +280,11 @@ module ykp_tb_perf_mon
       budget_checked[c] = 0;
       abort_checked[c] = 0;
       latency_measured[c] = 0;
+      join_checked[c] = 0;
+      join_bound[c] = 0;
+      joins[c] = 0;
+      join_worst[c] = 0;
+      join_worst_cycle[c] = 0;
       occasion_records[c] = 0;
       abort_bound[c] = 0;
       items[c] = 0;
@@ -343,6 +362,12 @@ module ykp_tb_perf_mon
     if (word == "LATENCY") begin
       if ($sscanf(text, "PERF LATENCY %d", cell_id) != 1 || cell_id >= Cells) return 0;
       latency_measured[cell_id] = 1;
+      return 1;
+    end
+    if (word == "JOIN") begin
+      if ($sscanf(text, "PERF JOIN %d %d", cell_id, value) != 2 || cell_id >= Cells) return 0;
+      join_checked[cell_id] = 1;
+      join_bound[cell_id]   = value;
       return 1;
     end
     if (word == "THIRD") begin
@@ -766,6 +791,17 @@ module ykp_tb_perf_mon
         else eligible_age[k] = 0;
       end
 
+      // a cell joins when it becomes eligible; its wait counts the other cell's items
+      for (int k = 0; k < Cells; k++) begin
+        if (eligible(k) && !was_eligible[k] && !join_open[k]) begin
+          join_open[k] = 1;
+          join_others[k] = 0;
+          join_contended[k] = backlog(1 - k);
+          join_start[k] = cycle;
+        end
+        was_eligible[k] = eligible(k);
+      end
+
       // spacing is measured between transfers with a backlog in every cycle between them
       if (!any_backlog) begin
         close_run();
@@ -780,6 +816,26 @@ module ykp_tb_perf_mon
         c = item.cell_id;
         s = item.slot;
         items[c]++;
+        if (join_open[1-c]) join_others[1-c]++;
+        if (join_open[c]) begin
+          join_open[c] = 0;
+          if (join_contended[c]) begin
+            joins[c]++;
+            if (join_others[c] > join_worst[c]) begin
+              join_worst[c] = join_others[c];
+              join_worst_cycle[c] = join_start[c];
+            end
+            if (join_checked[c]) begin
+              ykp_tb_pkg::check_true($sformatf(
+                                     "cell %0d eligible at cycle %0d: first item after %0d items of the other cell, bound %0d",
+                                     c,
+                                     join_start[c],
+                                     join_others[c],
+                                     join_bound[c]
+                                     ), join_others[c] <= join_bound[c]);
+            end
+          end
+        end
         if (previous_transfer_valid) begin
           spacing = cycle - previous_transfer;
           if (spacing > spacing_max) spacing_max = spacing;
@@ -1014,6 +1070,17 @@ module ykp_tb_perf_mon
             expired_tokens[c],
             aborted_tokens[c]
         );
+      if (joins[c] != 0 || join_checked[c])
+        $display(
+            "perf: cell %0d joined %0d times while the other cell had work, at most %0d items of the other cell before its first (join at cycle %0d)",
+            c,
+            joins[c],
+            join_worst[c],
+            join_worst_cycle[c]
+        );
+      if (join_checked[c])
+        ykp_tb_pkg::check_true($sformatf("cell %0d joined while the other cell had work", c),
+                               joins[c] != 0);
       if (budget_checked[c]) begin
         ykp_tb_pkg::check_true($sformatf("cell %0d had budget expiries", c),
                                expired_tokens[c] != 0);
