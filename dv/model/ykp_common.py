@@ -257,7 +257,9 @@ def read_lanes(directory):
         marker = (tuser >> 3) & 1
         for key_antenna in sorted(set(antenna.tolist())):
             pick = (antenna == key_antenna) & (cell == lane // 2)
-            streams[(lane // 2, int(key_antenna))] = (real[pick], imag[pick], marker[pick].astype(bool), 0)
+            # beats on the wrong lane are dropped; the rest keep their lane position as a time stamp
+            streams[(lane // 2, int(key_antenna))] = (real[pick], imag[pick], marker[pick].astype(bool),
+                                                      np.flatnonzero(pick))
     return streams
 
 
@@ -277,3 +279,11 @@ def capture_start(streams, cell, antenna, desc):
 def stream_complex(streams, cell, antenna):
     real, imag, _, _ = streams[(cell, antenna)]
     return real.astype(np.float64) + 1j * imag.astype(np.float64)
+
+
+def beat_positions(streams, cell, antenna):
+    """Lane position of every beat of a stream; a lane carries its two antennas beat by beat."""
+    stamp = streams[(cell, antenna)][3]
+    if isinstance(stamp, np.ndarray):
+        return stamp
+    return 2 * np.arange(streams[(cell, antenna)][0].size, dtype=np.int64) + antenna % 2

@@ -142,22 +142,34 @@ def build_streams(case):
     return streams, beats
 
 
-def lane_words(streams, beats, lane):
+def stalled_beats(case, cell, antenna, skew, beats):
+    """Beats of a stream that a stall puts on the wrong lane, so that the block drops them."""
+    sample_index = np.arange(beats) - skew
+    dropped = np.zeros(beats, dtype=bool)
+    for stall in case.get("stalls", []):
+        if stall["cell"] == cell and antenna in stall["antennas"]:
+            dropped |= (sample_index >= stall["from"]) & (sample_index < stall["to"])
+    return dropped
+
+
+def lane_words(case, streams, beats, lane):
     cell = lane // 2
     pair = 2 * (lane % 2)
     words = np.zeros(2 * beats, dtype=np.uint64)
     for member in range(2):
         antenna = pair + member
-        real, imag, marker, _ = streams[(cell, antenna)]
+        real, imag, marker, skew = streams[(cell, antenna)]
         data = (real.astype(np.uint64) & np.uint64(0xFFFF)) | ((imag.astype(np.uint64) & np.uint64(0xFFFF)) << np.uint64(16))
         tuser = (marker.astype(np.uint64) << np.uint64(3)) | np.uint64((cell << 2) | antenna)
+        # a dropped beat names the other cell
+        tuser ^= stalled_beats(case, cell, antenna, skew, beats).astype(np.uint64) << np.uint64(2)
         words[member::2] = (tuser << np.uint64(32)) | data
     return words
 
 
-def write_lanes(outdir, streams, beats):
+def write_lanes(outdir, case, streams, beats):
     for lane in range(common.NUM_LANES):
-        words = lane_words(streams, beats, lane)
+        words = lane_words(case, streams, beats, lane)
         text = "\n".join(f"{int(word):09x}" for word in words)
         with open(os.path.join(outdir, f"lane{lane}.hex"), "w") as handle:
             handle.write(text + "\n")
@@ -237,7 +249,7 @@ def main(argv=None):
     case = common.load_case(args.case)
     os.makedirs(args.outdir, exist_ok=True)
     streams, beats = build_streams(case)
-    write_lanes(args.outdir, streams, beats)
+    write_lanes(args.outdir, case, streams, beats)
     write_memory(args.outdir, case)
     write_text(os.path.join(args.outdir, "apb.txt"), apb_script(case))
     lane_beats = 2 * beats
@@ -247,6 +259,9 @@ def main(argv=None):
     if not args.no_expected:
         import ykp_model
 
+        # with stalls the model reads the lanes back, so that it sees the beats the block drops
+        if case.get("stalls"):
+            streams = common.read_lanes(args.outdir)
         records = ykp_model.run_case(case, streams)
         write_text(os.path.join(args.outdir, "expected.txt"), ykp_model.format_records(records))
     return 0

@@ -18,6 +18,44 @@ ORDER_ERROR = 0
 ORDER_OCCASION = 1
 
 
+# a marker of another antenna belongs to the antenna-0 marker within this many of its beats
+MARKER_SKEW = 64
+
+
+def capture_timeline(streams, cell, desc):
+    """Lane positions of an occasion's start marker and capture end, and whether the capture completes.
+
+    The capture of antenna a runs from its marker matched to the antenna-0 marker of the start subframe
+    until its sample p0 + E. It is closed at its deadline, one subframe after the expected end, when a
+    stream has not started or has not delivered that sample by then."""
+    fe = fixed.FE[desc["ratio"]]
+    s0 = desc["sample_offset"] + desc["cp_length"]
+    p0 = max(s0 - fe["lead"], 0)
+    span = fe["span"][desc["repetitions"]]
+    markers = common.marker_positions(streams, cell, 0)
+    if desc["start_subframe"] >= markers.size:
+        return None
+    start = int(common.beat_positions(streams, cell, 0)[markers[desc["start_subframe"]]])
+    deadline = start + 2 * (p0 + span + common.SUBFRAME_SAMPLES)
+    finish = start
+    complete = True
+    markers_used = []
+    for antenna in range(common.NUM_ANTENNAS):
+        positions = common.beat_positions(streams, cell, antenna)
+        own = common.marker_positions(streams, cell, antenna)
+        near = [index for index in own if abs(int(positions[index]) - start) <= 2 * MARKER_SKEW + 1]
+        if not near or near[0] + p0 + span >= positions.size:
+            complete = False
+            continue
+        markers_used.append(int(near[0]))
+        last = int(positions[near[0] + p0 + span])
+        if last > deadline:
+            complete = False
+        finish = max(finish, last)
+    return {"start": start, "deadline": deadline, "end": finish if complete else deadline, "complete": complete,
+            "markers": markers_used}
+
+
 def capture_occasion(streams, cell, desc):
     """Front end and forward FFT of every antenna and repetition: spectra, exponents, peaks."""
     log2m = desc["fft_log2"]
@@ -25,10 +63,10 @@ def capture_occasion(streams, cell, desc):
     spectra = [[None] * common.NUM_ANTENNAS for _ in range(reps)]
     exponents = [[0] * common.NUM_ANTENNAS for _ in range(reps)]
     peaks = [[0] * common.NUM_ANTENNAS for _ in range(reps)]
-    for antenna in range(common.NUM_ANTENNAS):
-        start = common.capture_start(streams, cell, antenna, dict(desc, sample_offset=0, cp_length=0))
-        if start is None:
-            return None
+    timeline = capture_timeline(streams, cell, desc)
+    if timeline is None or not timeline["complete"]:
+        return None
+    for antenna, start in enumerate(timeline["markers"]):
         real, imag, _, _ = streams[(cell, antenna)]
         blocks = fixed.front_end_capture(real, imag, start, desc)
         if blocks is None:
@@ -70,25 +108,33 @@ def process_occasion(streams, cell, desc, regs, trace=None):
     return out
 
 
-def occasion_end_time(desc):
-    """Input-sample time at which the occasion's records appear, for ordering against error records.
+def processing_samples(desc):
+    """Input samples from the capture end to the occasion's records, with the other cell idle: the first
+    transform, every IFFT of the occasion and the detection of each root."""
+    seq = common.SEQ[desc["ratio"]]
+    roots = desc.get("root_count", len(desc["roots"]))
+    cycles = 5200 + roots * common.NUM_ANTENNAS * desc["repetitions"] * seq["m"] // 2 + 700 * roots
+    return cycles * common.SAMPLE_RATE / 80e6
 
-    The processing estimate is the first transform, every IFFT of the occasion and the detection of each
-    root, with the other cell idle."""
+
+def occasion_end_time(desc):
+    """Input-sample time at which the occasion's records appear, for ordering against error records."""
     seq = common.SEQ[desc["ratio"]]
     capture_end = desc["start_subframe"] * common.SUBFRAME_SAMPLES + desc["sample_offset"] + desc["cp_length"] + \
         desc["repetitions"] * seq["n"]
-    roots = desc.get("root_count", len(desc["roots"]))
-    cycles = 5200 + roots * common.NUM_ANTENNAS * desc["repetitions"] * seq["m"] // 2 + 700 * roots
-    return capture_end + cycles * common.SAMPLE_RATE / 80e6
+    return capture_end + processing_samples(desc)
 
 
 def cell_records(case, cell, streams, trace=None):
-    """Records of one cell as (time, order, subframe, tag, rec_type, payload) before numbering."""
+    """Records of one cell as (time, order, subframe, tag, rec_type, payload) before numbering.
+
+    An occasion whose start marker arrives while the previous capture of the cell is still open is not
+    captured, and its incomplete summary comes at its own deadline. Times are in input samples."""
     events = []
     previous_start = None
     armed_start_time = BEFORE_STREAM
     fetch_time = BEFORE_STREAM
+    open_until = BEFORE_STREAM
     for index, desc in enumerate(cell["descriptors"]):
         words = desc["raw_words"] if "raw_words" in desc else common.pack_descriptor(desc)
         word0 = common.to_int(words[0])
@@ -109,8 +155,20 @@ def cell_records(case, cell, streams, trace=None):
         previous_start = subframe
         armed_start_time = subframe * common.SUBFRAME_SAMPLES
         fetch_time = taken_at
+        timeline = capture_timeline(streams, cell["cell"], desc)
+        if timeline is not None and timeline["start"] < open_until:
+            events.append((timeline["deadline"] / 2, ORDER_OCCASION, index, subframe, tag,
+                           records.summary(common.STATUS_INCOMPLETE, 0, 0, 0, 0)))
+            continue
+        if timeline is None:
+            end = occasion_end_time(desc)
+        elif timeline["complete"]:
+            open_until = timeline["end"]
+            end = timeline["end"] / 2 + processing_samples(desc)
+        else:
+            open_until = timeline["deadline"]
+            end = timeline["deadline"] / 2
         produced = process_occasion(streams, cell["cell"], desc, cell["regs"], trace)
-        end = occasion_end_time(desc)
         for rec_type, payload in produced:
             events.append((end, ORDER_OCCASION, index, subframe, tag, (rec_type, payload)))
     events.sort(key=lambda event: (event[0], event[1], event[2]))
