@@ -134,6 +134,8 @@ def perf_run_lines(case_path, outdir, perf):
     for cell, values in perf.get("regs", {}).items():
         for name, value in values.items():
             lines.append(f"PERF REG {int(cell)} {ykp_common.REG[name]:x} {int(value)}")
+    if perf.get("transforms"):
+        lines.append("PERF TRANSFORMS")
     for cell, bound in perf.get("join", {}).items():
         lines.append(f"PERF JOIN {int(cell)} {int(bound)}")
     for cell in perf.get("third_ready", []):

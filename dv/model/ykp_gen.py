@@ -254,6 +254,9 @@ def main(argv=None):
     write_text(os.path.join(args.outdir, "apb.txt"), apb_script(case))
     lane_beats = 2 * beats
     run = [f"CYCLES {common.stream_cycles(lane_beats) + WATCHDOG_MARGIN}", f"LATENCY_BOUND {LATENCY_BOUND}"]
+    # records of different occasions of a cell may interleave
+    if case.get("order") == "free":
+        run.append("ORDER FREE")
     write_text(os.path.join(args.outdir, "run.txt"), run)
 
     if not args.no_expected:

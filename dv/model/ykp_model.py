@@ -125,24 +125,50 @@ def occasion_end_time(desc):
     return capture_end + processing_samples(desc)
 
 
+def cell_aborts(case, cell):
+    """Aborts of the cell as (lane position, descriptors fetched before it), in time order.
+
+    An abort is given by the bench cycle, counted from the start of the lanes, at which its write is
+    made, and by the number of descriptors that software had handed to the cell by then."""
+    found = []
+    for abort in case.get("aborts", []):
+        if abort["cell"] == cell["cell"]:
+            found.append((abort["cycle"] * 96 / 125, abort["fetched"]))
+    return sorted(found)
+
+
 def cell_records(case, cell, streams, trace=None):
     """Records of one cell as (time, order, subframe, tag, rec_type, payload) before numbering.
 
     An occasion whose start marker arrives while the previous capture of the cell is still open is not
-    captured, and its incomplete summary comes at its own deadline. Times are in input samples."""
+    captured, and its incomplete summary comes at its own deadline. An abort ends every occasion that
+    was armed and not yet reported with an aborted summary, and drops a descriptor not yet armed.
+    Times are in input samples."""
     events = []
     previous_start = None
     armed_start_time = BEFORE_STREAM
     fetch_time = BEFORE_STREAM
     open_until = BEFORE_STREAM
+    armed_at = BEFORE_STREAM
+    aborts = cell_aborts(case, cell)
     for index, desc in enumerate(cell["descriptors"]):
         words = desc["raw_words"] if "raw_words" in desc else common.pack_descriptor(desc)
         word0 = common.to_int(words[0])
         word1 = common.to_int(words[1])
         subframe = word0 & 0xFFFF
         tag = (word1 >> 56) & 0xFF
+        abort = next((entry for entry in aborts if index < entry[1]), None)
+        earlier = [entry for entry in aborts if entry[1] == index]
+        if earlier:
+            # the cell is enabled again after the abort and arms its next descriptor at once, against the
+            # subframe count of that time
+            armed_at = max(armed_at, earlier[-1][0])
+            count_then = int(earlier[-1][0] / 2) // common.SUBFRAME_SAMPLES
+            previous_start = count_then if previous_start is None else max(previous_start, count_then)
         if "raw_words" in desc or not common.descriptor_valid(desc):
             events.append((fetch_time, ORDER_ERROR, index, subframe, tag, records.desc_error(1, index, word0, word1)))
+            continue
+        if abort is not None and armed_at > abort[0]:
             continue
         # assumption: a valid descriptor is taken for capture when the previous occasion starts its capture
         taken_at = armed_start_time
@@ -152,22 +178,43 @@ def cell_records(case, cell, streams, trace=None):
             events.append((taken_at, ORDER_ERROR, index, subframe, tag, records.desc_error(2, index, word0, word1)))
             fetch_time = taken_at
             continue
-        previous_start = subframe
-        armed_start_time = subframe * common.SUBFRAME_SAMPLES
         fetch_time = taken_at
         timeline = capture_timeline(streams, cell["cell"], desc)
+        if abort is not None and (timeline is None or timeline["start"] > abort[0]):
+            # armed, never started
+            events.append((abort[0] / 2, ORDER_OCCASION, index, subframe, tag,
+                           records.summary(common.STATUS_ABORTED, 0, 0, 0, 0)))
+            continue
+        previous_start = subframe
+        armed_start_time = subframe * common.SUBFRAME_SAMPLES
+        if timeline is not None:
+            armed_at = max(armed_at, timeline["start"])
         if timeline is not None and timeline["start"] < open_until:
-            events.append((timeline["deadline"] / 2, ORDER_OCCASION, index, subframe, tag,
-                           records.summary(common.STATUS_INCOMPLETE, 0, 0, 0, 0)))
+            refused_end = timeline["deadline"]
+            if abort is not None and refused_end > abort[0]:
+                refused_end = abort[0]
+                summary = records.summary(common.STATUS_ABORTED, 0, 0, 0, 0)
+            else:
+                summary = records.summary(common.STATUS_INCOMPLETE, 0, 0, 0, 0)
+            events.append((refused_end / 2, ORDER_OCCASION, index, subframe, tag, summary))
             continue
         if timeline is None:
             end = occasion_end_time(desc)
+            capture_end = None
         elif timeline["complete"]:
-            open_until = timeline["end"]
+            capture_end = timeline["end"]
             end = timeline["end"] / 2 + processing_samples(desc)
         else:
-            open_until = timeline["deadline"]
+            capture_end = timeline["deadline"]
             end = timeline["deadline"] / 2
+        if abort is not None and end > abort[0] / 2:
+            if capture_end is not None:
+                open_until = min(capture_end, abort[0])
+            events.append((abort[0] / 2, ORDER_OCCASION, index, subframe, tag,
+                           records.summary(common.STATUS_ABORTED, 0, 0, 0, 0)))
+            continue
+        if capture_end is not None:
+            open_until = capture_end
         produced = process_occasion(streams, cell["cell"], desc, cell["regs"], trace)
         for rec_type, payload in produced:
             events.append((end, ORDER_OCCASION, index, subframe, tag, (rec_type, payload)))

@@ -588,6 +588,9 @@ module tb;
       end else if (keyword == "LATENCY_BOUND") begin
         fields = $sscanf(text, "LATENCY_BOUND %d", value) == 1;
         scoreboard.latency_bound = value;
+      end else if (keyword == "ORDER") begin
+        fields = $sscanf(text, "ORDER %s", keyword) == 1 && keyword == "FREE";
+        scoreboard.free_order = 1;
       end else if (keyword == "LASTBEAT") begin
         fields = $sscanf(text, "LASTBEAT %d %d %d", cell_id, subframe, beat) == 3;
         if (fields) scoreboard.add_last_beat(cell_id, subframe, beat);

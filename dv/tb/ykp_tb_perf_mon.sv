@@ -137,6 +137,7 @@ module ykp_tb_perf_mon
   bit abort_checked[Cells];
   bit latency_measured[Cells];
   bit join_checked[Cells];
+  bit log_transforms;
   int unsigned join_bound[Cells];
   reg_check_t reg_checks[$];
   relaxed_t relaxed[int unsigned];
@@ -255,6 +256,7 @@ module ykp_tb_perf_mon
 
   initial begin
     enabled = 0;
+    log_transforms = 0;
     grace = 16;
     check_gaps = 0;
     check_buffer_waits = 0;
@@ -362,6 +364,10 @@ module ykp_tb_perf_mon
     if (word == "LATENCY") begin
       if ($sscanf(text, "PERF LATENCY %d", cell_id) != 1 || cell_id >= Cells) return 0;
       latency_measured[cell_id] = 1;
+      return 1;
+    end
+    if (word == "TRANSFORMS") begin
+      log_transforms = 1;
       return 1;
     end
     if (word == "JOIN") begin
@@ -888,6 +894,7 @@ module ykp_tb_perf_mon
       if (fft_valid && fft_ready) begin
         c = fft.cell_id;
         s = fft.slot;
+        if (log_transforms) $display("perf: cell %0d slot %0d repetition %0d transform done at cycle %0d", c, s, fft.rep, cycle);
         if (!occ[c][s].active) open_occasion(c, s);
         occ[c][s].reps_done++;
         check_ready(c, s);
@@ -930,6 +937,7 @@ module ykp_tb_perf_mon
           if (!abort_open[k]) begin
             abort_open[k]  = 1;
             abort_write[k] = cycle;
+            if (log_transforms) $display("perf: cell %0d abort written at cycle %0d", k, cycle);
           end
         end
         if (abort_open[k] && irq[k] && !irq_before[k]) begin

@@ -86,6 +86,7 @@ package ykp_tb_pkg;
     rec_t record[$];
     rec_t mask[$];
     int unsigned line[$];
+    bit taken[$];
   endclass
 
   typedef struct {
@@ -123,9 +124,15 @@ package ykp_tb_pkg;
     int unsigned latency_count;
     bit verbose;
 
+    // The records of different occasions of a cell may interleave. Each written record is then
+    // matched with the first record not yet seen of its occasion (subframe and tag), and its
+    // sequence number is checked only for contiguity.
+    bit free_order;
+
     function new();
       foreach (expect_list[c]) expect_list[c] = new();
       verbose = 0;
+      free_order = 0;
       latency_bound = 0;
       stream_start = 0;
       clear_run();
@@ -223,6 +230,7 @@ package ykp_tb_pkg;
         expect_list[cell_id].record.push_back(words);
         expect_list[cell_id].mask.push_back(have_mask ? pending_mask : '1);
         expect_list[cell_id].line.push_back(line_number);
+        expect_list[cell_id].taken.push_back(0);
         have_mask = 0;
       end
       $fclose(fd);
@@ -335,6 +343,11 @@ package ykp_tb_pkg;
         dropped[cell_id] += gap;
       end
 
+      if (free_order) begin
+        compare_free(cell_id, rec);
+        return;
+      end
+
       if (position[cell_id] >= count) begin
         extra[cell_id]++;
         check_fail($sformatf(
@@ -365,6 +378,62 @@ package ykp_tb_pkg;
                    });
       end
       position[cell_id]++;
+    endfunction
+
+    function automatic bit same_occasion(rec_t a, rec_t b);
+      return a[0][47:32] == b[0][47:32] && a[0][55:48] == b[0][55:48];
+    endfunction
+
+    function void compare_free(int cell_id, rec_t rec);
+      int unsigned count = expect_list[cell_id].record.size();
+      int found = -1;
+      rec_t mask;
+      while (expect_list[cell_id].taken.size() < count) expect_list[cell_id].taken.push_back(0);
+      for (int unsigned k = position[cell_id]; k < count; k++) begin
+        if (expect_list[cell_id].taken[k]) continue;
+        if (same_occasion(rec, expect_list[cell_id].record[k])) begin
+          found = k;
+          break;
+        end
+      end
+      if (found < 0) begin
+        extra[cell_id]++;
+        check_fail($sformatf(
+                   "cell %0d extra record of subframe %0d tag %0d: %s",
+                   cell_id,
+                   rec[0][47:32],
+                   rec[0][55:48],
+                   rec_text(
+                       rec
+                   )
+                   ));
+        return;
+      end
+      mask = expect_list[cell_id].mask[found];
+      mask[0][31:16] = '0;
+      mask[0][8] = 1'b0;
+      if (masked_equal(rec, expect_list[cell_id].record[found], mask)) begin
+        check_pass();
+      end else begin
+        mismatches[cell_id]++;
+        check_fail({
+                   $sformatf(
+                       "cell %0d record %0d (expected.txt line %0d) differs\n",
+                       cell_id,
+                       found,
+                       expect_list[cell_id].line[found]
+                   ),
+                   $sformatf("  expected %s\n", rec_text(expect_list[cell_id].record[found])),
+                   $sformatf("  observed %s\n", rec_text(rec)),
+                   $sformatf("  mask     %s", rec_text(mask))
+                   });
+      end
+      if (found != position[cell_id])
+        $display("cell %0d record of subframe %0d tag %0d written ahead of %0d earlier expected records",
+                 cell_id, rec[0][47:32], rec[0][55:48], found - position[cell_id]);
+      expect_list[cell_id].taken[found] = 1;
+      while (position[cell_id] < count && expect_list[cell_id].taken[position[cell_id]])
+        position[cell_id]++;
     endfunction
 
     // missing records at the end of a run
