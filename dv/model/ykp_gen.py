@@ -257,6 +257,7 @@ def main(argv=None):
     # records of different occasions of a cell may interleave
     if case.get("order") == "free":
         run.append("ORDER FREE")
+    run.extend(case.get("run_lines", []))
     write_text(os.path.join(args.outdir, "run.txt"), run)
 
     if not args.no_expected:

@@ -233,8 +233,8 @@ def run_case(case, streams, trace=None):
         overflow = 0
         kept = 0
         for _, _, _, subframe, tag, (rec_type, payload) in cell_records(case, cell, streams, trace):
-            if kept >= ring_size:
-                # the ring is never read back during a test, so records past its size are dropped
+            if kept >= ring_size and not cell.get("ring_drained", False):
+                # unless the case says that software drains the ring, records past its size are dropped
                 overflow = 1
                 sequence += 1
                 continue

@@ -597,6 +597,13 @@ module tb;
       end else if (keyword == "RERR") begin
         fields = $sscanf(text, "RERR %h %h", address, resp) == 2;
         if (fields) u_mem.add_read_error(address, resp);
+      end else if (keyword == "WERRN") begin
+        int unsigned burst;
+        fields = $sscanf(text, "WERRN %d %d %h", cell_id, burst, resp) == 3;
+        if (fields) u_mem.add_write_error_burst(cell_id, burst, resp);
+      end else if (keyword == "WRITES_OUTSTANDING") begin
+        fields = $sscanf(text, "WRITES_OUTSTANDING %d", value) == 1;
+        scoreboard.writes_allowed = value;
       end else if (keyword == "WERR") begin
         fields = $sscanf(text, "WERR %h %h", address, resp) == 2;
         if (fields) u_mem.add_write_error(address, resp);
@@ -1346,7 +1353,8 @@ module tb;
 
     for (int c = 0; c < NumCells; c++) begin
       reg_expect(CellBase[c] + RegDringCons, descs[c].size(), 32'hFFFF_FFFF, "all consumed");
-      reg_expect(CellBase[c] + RegRringWr, descs[c].size(), 32'hFFFF_FFFF, "all written");
+      reg_expect(CellBase[c] + RegRringWr, descs[c].size() - (axi_errors && c == 1 ? 1 : 0),
+                 32'hFFFF_FFFF, "all written but the lost one");
       reg_expect(CellBase[c] + RegCntDescError, descs[c].size(), 32'hFFFF_FFFF, "CNT_DESC_ERROR");
       reg_expect(CellBase[c] + RegIrqStatus, axi_errors ? (c == 0 ? 32'h07 : 32'h0B) : 32'h03,
                  32'hFFFF_FFFF, "record and descriptor error");

@@ -73,6 +73,10 @@ module ykp_tb_axi_mem (
   logic [1:0] read_error_resp[$];
   logic [39:0] write_error_address[$];
   logic [1:0] write_error_resp[$];
+  int unsigned write_error_id[$];
+  int unsigned write_error_burst[$];
+  logic [1:0] write_error_burst_resp[$];
+  int unsigned write_bursts[NumIds];
 
   // timing knobs
   int unsigned ready_chance;
@@ -123,6 +127,7 @@ module ykp_tb_axi_mem (
     for (int id = 0; id < NumIds; id++) begin
       read_queue[id].delete();
       b_queue[id].delete();
+      write_bursts[id] = 0;
     end
     aw_queue.delete();
     w_done.delete();
@@ -184,11 +189,49 @@ module ykp_tb_axi_mem (
     write_error_resp.push_back(resp);
   endfunction
 
+  // error on the n-th write burst of an ID, counted from 1 since reset
+  function automatic void add_write_error_burst(int unsigned id, int unsigned burst,
+                                                logic [1:0] resp);
+    write_error_id.push_back(id);
+    write_error_burst.push_back(burst);
+    write_error_burst_resp.push_back(resp);
+  endfunction
+
   function automatic void clear_errors();
     read_error_address.delete();
     read_error_resp.delete();
     write_error_address.delete();
     write_error_resp.delete();
+    write_error_id.delete();
+    write_error_burst.delete();
+    write_error_burst_resp.delete();
+  endfunction
+
+  // A write error answers one burst only: the first that covers its address, or the burst of
+  // its count. Read errors hold until cleared.
+  function automatic logic [1:0] write_error_for(logic [0:0] id, logic [39:0] address,
+                                                 int unsigned beats);
+    logic [39:0] last = address + 40'(8 * beats);
+    logic [1:0] resp;
+    write_bursts[id]++;
+    foreach (write_error_id[i]) begin
+      if (write_error_id[i] == id && write_error_burst[i] == write_bursts[id]) begin
+        resp = write_error_burst_resp[i];
+        write_error_id.delete(i);
+        write_error_burst.delete(i);
+        write_error_burst_resp.delete(i);
+        return resp;
+      end
+    end
+    foreach (write_error_address[i]) begin
+      if (write_error_address[i] >= address && write_error_address[i] < last) begin
+        resp = write_error_resp[i];
+        write_error_address.delete(i);
+        write_error_resp.delete(i);
+        return resp;
+      end
+    end
+    return 2'b00;
   endfunction
 
   function automatic logic [1:0] error_for(logic [39:0] address, int unsigned beats, bit write);
@@ -288,7 +331,7 @@ module ykp_tb_axi_mem (
       burst.address = awaddr;
       burst.beats = int'(awlen) + 1;
       burst.due = 0;
-      burst.resp = error_for(awaddr, burst.beats, 1);
+      burst.resp = write_error_for(awid, awaddr, burst.beats);
       aw_queue.push_back(burst);
     end
     if (wvalid && wready) begin

@@ -450,7 +450,7 @@ module ykp_tb_errors;
                 28'h0, scoreboard.write_errors[c] != 0, end_read_error[c], 1'b0, end_enabled[c]},
                 $sformatf("cell %0d STATUS, no slot in use", c));
       irq_expected = '0;
-      irq_expected[IrqWritten] = scoreboard.written[c] > scoreboard.write_errors[c];
+      irq_expected[IrqWritten] = scoreboard.written[c] != 0;
       irq_expected[IrqDescError] = desc_errors != 0;
       irq_expected[IrqReadError] = end_read_error[c];
       irq_expected[IrqWriteError] = scoreboard.write_errors[c] != 0;

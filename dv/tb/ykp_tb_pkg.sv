@@ -129,10 +129,14 @@ package ykp_tb_pkg;
     // sequence number is checked only for contiguity.
     bit free_order;
 
+    // at most this many record writes of a cell without their response, 0 for no check
+    int unsigned writes_allowed;
+
     function new();
       foreach (expect_list[c]) expect_list[c] = new();
       verbose = 0;
       free_order = 0;
+      writes_allowed = 0;
       latency_bound = 0;
       stream_start = 0;
       clear_run();
@@ -250,7 +254,9 @@ package ykp_tb_pkg;
       return stream_start + (125 * beat) / 96;
     endfunction
 
-    // a record whose write response arrived, in write order of its cell
+    // A record whose write response arrived, in write order of its cell. Each record goes to the
+    // slot of RRING_WR, which only an OKAY response advances; a record with an error response is
+    // lost and the next one takes its slot.
     function void record_written(int cell_id, longint unsigned address, rec_t rec, bit error,
                                  longint unsigned cycle);
       int unsigned ring_index = written[cell_id] & 16'hFFFF;
@@ -260,10 +266,15 @@ package ykp_tb_pkg;
       expected_address = rring_base[cell_id] + 32 * (ring_index % ring_size);
       check_equal($sformatf("cell %0d record %0d address", cell_id, written[cell_id]), address,
                   expected_address);
-      ring_record[cell_id][ring_index] = rec;
-      ring_error[cell_id][ring_index]  = error;
-      written[cell_id]++;
-      if (error) write_errors[cell_id]++;
+      if (error) begin
+        write_errors[cell_id]++;
+        $display("[%0d] cell %0d record seq %0d lost with an error response at ring index %0d",
+                 cycle, cell_id, rec[0][31:16], ring_index);
+      end else begin
+        ring_record[cell_id][ring_index] = rec;
+        ring_error[cell_id][ring_index]  = 0;
+        written[cell_id]++;
+      end
       if (verbose) $display("[%0d] cell %0d wrote record %s", cycle, cell_id, rec_text(rec));
       measure_latency(cell_id, rec, cycle);
       compare(cell_id, rec);

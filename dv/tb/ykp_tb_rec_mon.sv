@@ -42,11 +42,14 @@ module ykp_tb_rec_mon (
   int unsigned w_beat;
   pending_t wait_b[2][$];
   int unsigned responses[2];
+  int unsigned outstanding[2];
 
   initial begin
     w_beat = 0;
     responses[0] = 0;
     responses[1] = 0;
+    outstanding[0] = 0;
+    outstanding[1] = 0;
   end
 
   always @(posedge clk) begin
@@ -56,6 +59,8 @@ module ykp_tb_rec_mon (
       w_count_queue.delete();
       wait_b[0].delete();
       wait_b[1].delete();
+      outstanding[0] = 0;
+      outstanding[1] = 0;
       w_beat = 0;
     end else begin
       if (awvalid && awready) begin
@@ -83,6 +88,13 @@ module ykp_tb_rec_mon (
         pending.beats = w_count_queue.pop_front();
         wait_b[head.id].push_back(pending);
       end
+      if (awvalid && awready && scoreboard != null && scoreboard.writes_allowed != 0) begin
+        if (outstanding[awid] >= scoreboard.writes_allowed)
+          check_fail($sformatf("cell %0d: record write issued with %0d outstanding, at most %0d",
+                               awid, outstanding[awid], scoreboard.writes_allowed));
+      end
+      if (awvalid && awready) outstanding[awid]++;
+      if (bvalid && bready && outstanding[bid] != 0) outstanding[bid]--;
       if (bvalid && bready) begin
         if (wait_b[bid].size() == 0) begin
           check_fail($sformatf("B: response on ID %0d with no write complete", bid));
