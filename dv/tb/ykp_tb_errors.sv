@@ -718,6 +718,72 @@ module ykp_tb_errors;
     finish_case();
   endtask
 
+  // Cell 0 has records waiting in its report queue, none of its writes outstanding, while a burst of
+  // cell 1 holds the write channel; the abort is written then. No record of the work from before
+  // the abort may be written after the abort is done, and the cell then reports to a new ring.
+  task automatic test_abort_queued();
+    logic [31:0] data;
+    logic [7:0] old_tag;
+    int unsigned old_records = 0;
+    longint unsigned abort_cycle;
+    longint unsigned done_cycle;
+    logic [39:0] new_base;
+    int unsigned all_descriptors;
+    if (!load_case()) return;
+    if (!$value$plusargs("descriptors0=%d", all_descriptors)) all_descriptors = desc_count[0];
+    end_defaults();
+    old_tag = scoreboard.expect_list[0].record[0][0][55:48];
+    foreach (scoreboard.expect_list[0].record[k])
+    if (scoreboard.expect_list[0].record[k][0][55:48] == old_tag) old_records++;
+    tb.apply_reset(2 + rng.below(8));
+    fork
+      begin
+        wait (tb.u_radio.running);
+        do
+          @(negedge tb.clk);
+        while (!(scoreboard.written[0] >= 1 && scoreboard.written[0] + 2 <= old_records &&
+                 tb.u_dut.u_perf_mon.writes_out[0] == 0 && tb.axi_awvalid && tb.axi_awid == 1 &&
+                 !tb.axi_awready) && !tb.u_radio.done);
+        check_true("cell 0 with records queued and no write outstanding while cell 1 offers a burst",
+                   !tb.u_radio.done);
+        if (!tb.u_radio.done) begin
+          force tb.u_mem.awready = 1'b0;
+          $display("[%0d] abort_queued: %0d of %0d records of tag %0d written, write addresses held off",
+                   tb.cycle, scoreboard.written[0], old_records, old_tag);
+          repeat (200) @(posedge tb.clk);
+          check_equal("cell 0 writes outstanding at the abort", tb.u_dut.u_perf_mon.writes_out[0], 0);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h2);
+          abort_cycle = tb.cycle;
+          repeat (3000) @(posedge tb.clk);
+          release tb.u_mem.awready;
+          $display("[%0d] abort_queued: write addresses taken again", tb.cycle);
+          while (!tb.irq[0] && tb.cycle - abort_cycle < 60000) @(posedge tb.clk);
+          done_cycle = tb.cycle;
+          check_true("cell 0 abort done", tb.irq[0]);
+          $display("[%0d] abort_queued: abort done %0d cycles after the abort write, %0d of %0d old records written",
+                   done_cycle, done_cycle - abort_cycle, scoreboard.written[0], old_records);
+          scoreboard.stale_tag[0] = old_tag;
+          scoreboard.stale_from[0] = done_cycle;
+          check_equal("cell 0 records of the old work written by abort done", scoreboard.written[0],
+                      old_records);
+          tb.reg_write(CellBase[0] + RegIrqStatus, 32'h40);
+          new_base = scoreboard.rring_base[0] + 40'h10_0000;
+          tb.reg_write(CellBase[0] + RegRringBaseLo, new_base[31:0]);
+          tb.reg_write(CellBase[0] + RegRringBaseHi, 32'(new_base[39:32]));
+          tb.reg_read(CellBase[0] + RegDringCons, data);
+          check_equal("cell 0 DRING_CONS after the abort", data, desc_count[0]);
+          tb.reg_write(CellBase[0] + RegDringProd, all_descriptors);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h1);
+          end_consumed[0] = all_descriptors;
+          $display("[%0d] abort_queued: cell 0 enabled again with its report ring at 0x%010h", tb.cycle,
+                   new_base);
+        end
+      end
+    join_none
+    run_stream(0);
+    finish_case();
+  endtask
+
   // resets alone and in mid-burst
   task automatic test_reset();
     logic [31:0] data;

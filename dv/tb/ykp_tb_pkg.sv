@@ -132,11 +132,16 @@ package ykp_tb_pkg;
     // at most this many record writes of a cell without their response, 0 for no check
     int unsigned writes_allowed;
 
+    // records of an aborted tag must not be answered from this cycle on, 0 for no check
+    longint unsigned stale_from[NumCells];
+    logic [7:0] stale_tag[NumCells];
+
     function new();
       foreach (expect_list[c]) expect_list[c] = new();
       verbose = 0;
       free_order = 0;
       writes_allowed = 0;
+      foreach (stale_from[c]) stale_from[c] = 0;
       latency_bound = 0;
       stream_start = 0;
       clear_run();
@@ -266,6 +271,11 @@ package ykp_tb_pkg;
       expected_address = rring_base[cell_id] + 32 * (ring_index % ring_size);
       check_equal($sformatf("cell %0d record %0d address", cell_id, written[cell_id]), address,
                   expected_address);
+      if (stale_from[cell_id] != 0 && cycle >= stale_from[cell_id] &&
+          rec[0][55:48] == stale_tag[cell_id]) begin
+        check_fail($sformatf("cell %0d record of tag %0d from before the abort written after it: %s",
+                             cell_id, stale_tag[cell_id], rec_text(rec)));
+      end
       if (error) begin
         write_errors[cell_id]++;
         $display("[%0d] cell %0d record seq %0d lost with an error response at ring index %0d",
