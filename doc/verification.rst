@@ -15,7 +15,9 @@ Each antenna stream carries a marker on the first sample of every subframe (30,7
 Test-case files
 ~~~~~~~~~~~~~~~
 
-A case is a JSON object with ``seed``, ``subframes``, ``input_rms``, ``noise`` and a list ``cells``. Each cell gives ``cell``, ``skew`` (four values in beats), ring bases and sizes (``dring_base``, ``dring_log2``, ``rring_base``, ``rring_log2``), ``regs`` (``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET``, ``WEIGHT``, optionally ``IRQ_ENABLE``), ``descriptors`` and ``ues``. A descriptor gives ``start_subframe``, ``sample_offset``, ``cp_length``, ``band_offset_hz`` (or ``freq_shift``), ``ratio``, ``fft_log2``, ``repetitions``, ``ncs``, ``roots`` and ``tag``, or ``raw_words`` for a descriptor written word by word. A UE gives ``desc``, ``root_pos``, ``v``, ``delay`` (in 30.72 Msps samples), ``freq_offset_hz``, ``taps`` (pairs of delay in samples and power in dB), ``fading`` (``static`` or ``rayleigh``) and ``snr_db`` (four values).
+A case is a JSON object with ``seed``, ``subframes``, ``input_rms``, ``noise`` and a list ``cells``. Each cell gives ``cell``, ``skew`` (four values in beats), ring bases and sizes (``dring_base``, ``dring_log2``, ``rring_base``, ``rring_log2``), ``regs`` (``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET``, ``WEIGHT``, optionally ``IRQ_ENABLE``), ``descriptors`` and ``ues``. A descriptor gives ``start_subframe``, ``sample_offset``, ``cp_length``, ``band_offset_hz`` (or ``freq_shift``), ``ratio``, ``fft_log2``, ``repetitions``, ``ncs``, ``roots`` and ``tag``, or ``raw_words`` for a descriptor written word by word. A UE gives ``desc``, ``root_pos``, ``v``, ``delay`` (in 30.72 Msps samples), ``freq_offset_hz``, ``taps`` (pairs of delay in samples and power in dB), ``fading`` (``static`` or ``rayleigh``) and ``snr_db`` (four values). ``regs`` may also give ``GUARD``.
+
+A case may add ``stalls`` (cell, antennas and a range of sample indices whose beats are sent on the wrong lane, so that the block drops them), ``aborts`` (cell, bench cycle of the abort write counted from the start of the lanes, and the number of descriptors handed to the cell by then), ``apb_after_stream`` (host commands after the lanes start), ``order`` (``free`` where the records of different occasions of a cell may interleave), ``run_lines`` (extra lines for ``run.txt``), a ``perf`` section (settings of the throughput, scheduling and abort checks) and a ``detect`` section (the preambles that each occasion must report, for ``dv/det_check.py``). A cell with ``ring_drained`` has its report ring read by software during the run, so the model drops no record.
 
 .. list-table::
    :header-rows: 1
@@ -67,7 +69,7 @@ Fixed-point model
 - detector: pre-threshold, noise count and sum, group threshold by cross-multiplication, windows from K, Q(X) and B(X), peak search, thresholds A and B, the sidelobe rule, the interpolation and the timing advance;
 - records: detections in root and preamble order, then the summary, sequence numbers per cell and descriptor error records.
 
-Descriptor handling is modelled at the level the test cases need. An invalid descriptor gives an error record with code 1 when it is fetched. A valid descriptor is taken for capture when the previous occasion of the cell starts, and it is late (error code 2) when its start subframe does not lie ahead of that occasion's. The records of an occasion are placed after the error records produced before its capture ends plus an estimate of its processing time (the first transform, its IFFTs and its detection, with the other cell idle). Records beyond the ring size are dropped, because a test does not advance ``RRING_RD``. Expiry, abort, overrun, AXI error responses, reset and report-queue overflow are not modelled, and a capture whose stream ends early is reported as incomplete.
+Descriptor handling is modelled at the level the test cases need. An invalid descriptor gives an error record with code 1 when it is fetched. A valid descriptor is taken for capture when the previous occasion of the cell starts, and it is late (error code 2) when its start subframe does not lie ahead of that occasion's. The capture of each antenna runs from its marker matched to the antenna-0 marker of the start subframe to its sample p0 + E, counted in the beats that the block accepts, and it is closed as incomplete when a stream has not started or has not delivered that sample one subframe after the expected end. An occasion whose start marker arrives while the previous capture of the cell is open is not captured and gives an incomplete summary at its own deadline. An abort ends every occasion that was armed and not yet reported with an aborted summary and drops a descriptor not yet armed. The records of an occasion are placed after the error records produced before its capture ends plus an estimate of its processing time (the first transform, its IFFTs and its detection, with the other cell idle). Records beyond the ring size are dropped unless software drains the ring. Expiry, overrun, AXI error responses, reset and report-queue overflow are not modelled.
 
 Floating-point model
 --------------------
@@ -84,7 +86,9 @@ The unit testbenches, their checks and their command are described in ``dv/unit/
 Top-level testbench
 -------------------
 
-The testbench ``tb`` (``dv/tb``) holds the block with its ports connected by name, a radio source that plays the lane files at 96 beats per 125 clocks with the streams' skew, an AXI4 memory with seeded random latency and backpressure on all five channels and error responses injected by address, an APB4 host that runs the case's script and reads the report rings as software would, a scoreboard and a cycle watchdog. The memory, radio and host reset with ``rst_n``. Concurrent assertions check the AXI handshakes, burst attributes, alignment and quiet outputs in reset. The scoreboard compares every written record of each cell, in order and bit for bit under the model's masks, and checks that sequence numbers are contiguous once drops are counted. The block starts every test from a random two-state value in every register, drawn from the seed. ``dv/run_case.py`` generates the case, runs the model and the simulator, and fails on a non-zero exit, a missing closing line, a failed check or any error message.
+The testbench ``tb`` (``dv/tb``) holds the block with its ports connected by name, a radio source that plays the lane files at 96 beats per 125 clocks with the streams' skew, an AXI4 memory with seeded random latency and backpressure on all five channels and error responses injected by address, an APB4 host that runs the case's script and reads the report rings as software would, a scoreboard and a cycle watchdog. The memory, radio and host reset with ``rst_n``. Concurrent assertions check the AXI handshakes, burst attributes, alignment and quiet outputs in reset. The scoreboard compares every written record of each cell, in order and bit for bit under the model's masks, and checks that sequence numbers are contiguous once drops are counted. The block starts every test from a random two-state value in every register, drawn from the seed.
+
+The interface specification leaves the order of records of different occasions of a cell free. With ``ORDER FREE`` in ``run.txt`` the scoreboard matches each record with the first unseen expected record of its occasion (subframe and tag) and checks its sequence number for contiguity only, so it still finds a record of an occasion after that occasion's summary. Each record is expected at the ring slot of ``RRING_WR``, which only an OKAY response advances, and every slot that software reads between ``RRING_RD`` and ``RRING_WR`` must hold the record written there in the current lap. An injected write error answers one burst, named by address (``WERR``) or by the count of the cell's bursts (``WERRN``), and ``WRITES_OUTSTANDING 1`` checks that a cell never has a second record write without its response. ``dv/run_case.py`` generates the case, runs the model and the simulator, and fails on a non-zero exit, a missing closing line, a failed check or any error message.
 
 .. list-table::
    :header-rows: 1
@@ -120,6 +124,24 @@ The testbench ``tb`` (``dv/tb``) holds the block with its ports connected by nam
      - one cell at 16 roots: cycles in which the correlator could take an item, an item had been ready for 16 cycles and none was transferred
    * - ``perf_format2``, ``perf_budget``, ``perf_third_ready``, ``perf_abort``
      - format 2 every 2 ms at 16 roots on both cells with no expiry; budget expiry; the third-ready-occasion rule; abort of a cell mid-IFFT with slow memory and outstanding reads and writes, abort-done bound, re-enable with a new ring, the other cell against the model
+   * - ``err_stall_next``
+     - occasions at subframes 10 and 11 with 11 queued behind 10, antenna 3 silent from 10,000 samples into subframe 10 to subframe 12: capture 10 closes late in subframe 11, 11 is refused, both end incomplete, and the occasions at 13 and 14 are captured and reported against the model
+   * - ``owed_stall``, ``owed_abort``
+     - two-repetition captures ended by a stalled stream or an abort in the first repetition, during its transform and in the second repetition, each followed by occasions that take the same halves: every record against the model, each abort done within its bound
+   * - ``order_refused``
+     - an occasion refused during a 24-root two-repetition capture, whose incomplete summary falls between that capture's detections: records matched per occasion, none after its summary
+   * - ``perf_join_w15``
+     - weights 15, cell 1 at 64 roots running alone before cell 0 starts: whenever cell 0 becomes eligible, at most two items of cell 1 (the one in the output register and one grant) pass before its first, and its records stay within 80,000 cycles
+   * - ``perf_backlog``
+     - cell 1 at 64 roots every millisecond with a different root list in every descriptor, its oldest occasion expired by each third ready one, cell 0 at 16 roots: the roots, preamble indices and records of every completed root of cell 1 against the model
+   * - ``rpt_error``
+     - an error response on the sixth record of cell 0 on a ring of four that software drains: ``RRING_WR`` stays, the next record takes the same slot, no record of an earlier lap is visible, ``CNT_RPT_ERROR`` 1 and ``STATUS`` bit 3, one record write outstanding per cell
+   * - ``abort_queued``
+     - abort of cell 0 with records in its report queue and no write of its own outstanding while a burst of cell 1 holds the write channel: every record of the old work written before abort done and none after, then the cell enabled again with a new report ring
+   * - ``det_guard0``, ``det_guard2``
+     - ``GUARD`` 0 and 2, long and short, UEs at zero delay and at the largest delay of a window, run by ``dv/det_check.py``: records against the fixed-point model, preambles against the case and the floating-point model
+   * - ``det_sidelobe_distance``, ``det_sidelobe_strong``
+     - the sidelobe rule by distance: long Ncs 119 with a UE on shift 0 15 dB below a UE on shift 1, short UEs at zero delay with and without a weaker UE on the next shift, two UEs on adjacent shifts, and strong UEs at shifts 0, 4 and 8 at zero, half and largest delay without phantoms
    * - ``vl_long_one_root``
      - ``long_one_root`` built and run under Verilator
 
