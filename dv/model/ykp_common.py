@@ -281,6 +281,23 @@ def stream_complex(streams, cell, antenna):
     return real.astype(np.float64) + 1j * imag.astype(np.float64)
 
 
+def correlation_response(x, nzc, m):
+    """Relative power R(x) of the interpolated correlation x points from its true peak."""
+    x = np.asarray(x, dtype=np.float64)
+    numerator = np.sin(np.pi * nzc * x / m)
+    denominator = nzc * np.sin(np.pi * x / m)
+    at_peak = np.abs(denominator) < 1e-12
+    ratio = numerator / np.where(at_peak, 1.0, denominator)
+    return np.where(at_peak, 1.0, ratio * ratio)
+
+
+def sidelobe_envelope(nzc, m):
+    """L(d) for d = 0 to M/2: the largest response at distance d over the response at the peak point."""
+    offset = -0.5 + np.arange(65) / 64.0
+    distance = np.arange(m // 2 + 1)[:, None]
+    return np.max(correlation_response(distance - offset, nzc, m) / correlation_response(offset, nzc, m), axis=1)
+
+
 def beat_positions(streams, cell, antenna):
     """Lane position of every beat of a stream; a lane carries its two antennas beat by beat."""
     stamp = streams[(cell, antenna)][3]
