@@ -263,6 +263,14 @@ def read_lanes(directory):
     return streams
 
 
+def beat_positions(streams, cell, antenna):
+    """Lane position of every beat of a stream; a lane carries its two antennas beat by beat."""
+    stamp = streams[(cell, antenna)][3]
+    if isinstance(stamp, np.ndarray):
+        return stamp
+    return 2 * np.arange(streams[(cell, antenna)][0].size, dtype=np.int64) + antenna % 2
+
+
 def marker_positions(streams, cell, antenna):
     return np.flatnonzero(streams[(cell, antenna)][2])
 
@@ -296,11 +304,3 @@ def sidelobe_envelope(nzc, m):
     offset = -0.5 + np.arange(65) / 64.0
     distance = np.arange(m // 2 + 1)[:, None]
     return np.max(correlation_response(distance - offset, nzc, m) / correlation_response(offset, nzc, m), axis=1)
-
-
-def beat_positions(streams, cell, antenna):
-    """Lane position of every beat of a stream; a lane carries its two antennas beat by beat."""
-    stamp = streams[(cell, antenna)][3]
-    if isinstance(stamp, np.ndarray):
-        return stamp
-    return 2 * np.arange(streams[(cell, antenna)][0].size, dtype=np.int64) + antenna % 2
