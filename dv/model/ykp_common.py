@@ -304,3 +304,4 @@ def sidelobe_envelope(nzc, m):
     offset = -0.5 + np.arange(65) / 64.0
     distance = np.arange(m // 2 + 1)[:, None]
     return np.max(correlation_response(distance - offset, nzc, m) / correlation_response(offset, nzc, m), axis=1)
+
