@@ -125,7 +125,7 @@ The interface specification leaves the order of records of different occasions o
    * - ``perf_format2``, ``perf_budget``, ``perf_third_ready``, ``perf_abort``
      - format 2 every 2 ms at 16 roots on both cells with no expiry; budget expiry; the third-ready-occasion rule; abort of a cell mid-IFFT with slow memory and outstanding reads and writes, abort-done bound, re-enable with a new ring, the other cell against the model
    * - ``err_stall_next``
-     - occasions at subframes 10 and 11 with 11 queued behind 10, antenna 3 silent from 10,000 samples into subframe 10 to subframe 12: capture 10 closes late in subframe 11, 11 is refused, both end incomplete, and the occasions at 13 and 14 are captured and reported against the model
+     - occasions at subframes 10 and 11 with 11 queued behind 10, antenna 3 silent from 10,000 samples into subframe 10 to subframe 12: capture 10 closes late in subframe 11, 11 is refused, both end incomplete without a descriptor error, and the occasions at 12, 13 and 14 are captured and reported against the model, with ``DRING_CONS`` 5
    * - ``owed_stall``, ``owed_abort``
      - two-repetition captures ended by a stalled stream or an abort in the first repetition, during its transform and in the second repetition, each followed by occasions that take the same halves: every record against the model, each abort done within its bound
    * - ``order_refused``
