@@ -127,7 +127,7 @@ The interface specification leaves the order of records of different occasions o
    * - ``err_stall_next``
      - occasions at subframes 10 and 11 with 11 queued behind 10, antenna 3 silent from 10,000 samples into subframe 10 to subframe 12: capture 10 closes late in subframe 11, 11 is refused, both end incomplete without a descriptor error, and the occasions at 12, 13 and 14 are captured and reported against the model, with ``DRING_CONS`` 5
    * - ``owed_stall``, ``owed_abort``
-     - two-repetition captures ended by a stalled stream or an abort in the first repetition, during its transform and in the second repetition, each followed by occasions that take the same halves: every record against the model, each abort done within its bound
+     - two-repetition captures ended by a stalled stream or an abort in the first repetition, during its transform and in the second repetition, each followed by occasions that take the same halves: every record against the model, each abort done within its bound; at each abort one descriptor is armed (aborted summary) and one waits in the shadow (no record), and ``DRING_CONS`` counts both
    * - ``order_refused``
      - an occasion refused during a 24-root two-repetition capture, whose incomplete summary falls between that capture's detections: records matched per occasion, none after its summary
    * - ``perf_join_w15``
@@ -142,6 +142,8 @@ The interface specification leaves the order of records of different occasions o
      - ``GUARD`` 0 and 2, long and short, UEs at zero delay and at the largest delay of a window, run by ``dv/det_check.py``: records against the fixed-point model, preambles against the case and the floating-point model
    * - ``det_sidelobe_distance``, ``det_sidelobe_strong``
      - the sidelobe rule by distance: long Ncs 119 with a UE on shift 0 15 dB below a UE on shift 1, short UEs at zero delay with and without a weaker UE on the next shift, two UEs on adjacent shifts, and strong UEs at shifts 0, 4 and 8 at zero, half and largest delay without phantoms
+   * - ``det_straddle_half``
+     - a strong UE whose true peak lies half a point before a window boundary, so that two equal points fall in adjacent windows, long and short at three shifts: exactly one preamble
    * - ``vl_long_one_root``
      - ``long_one_root`` built and run under Verilator
 

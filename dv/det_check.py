@@ -161,6 +161,9 @@ def main(argv=None):
             if "present" in entry:
                 missing = sorted(set(entry["present"]) - set(observed))
                 checks.check(not missing, f"{name}: preambles {missing} missing from {observed}")
+            if "count" in entry:
+                checks.check(len(observed) == entry["count"],
+                             f"{name}: {len(observed)} preambles {observed}, expected {entry['count']}")
             if "absent" in entry:
                 extra = sorted(set(entry["absent"]) & set(observed))
                 checks.check(not extra, f"{name}: preambles {extra} reported, expected absent")

@@ -162,7 +162,7 @@ def cell_records(case, cell, streams, trace=None):
         if earlier:
             # the cell is enabled again after the abort and arms its next descriptor at once, against the
             # subframe count of that time
-            armed_at = max(armed_at, earlier[-1][0])
+            armed_at = earlier[-1][0]
             count_then = int(earlier[-1][0] / 2) // common.SUBFRAME_SAMPLES
             previous_start = count_then if previous_start is None else max(previous_start, count_then)
         if "raw_words" in desc or not common.descriptor_valid(desc):
@@ -181,9 +181,10 @@ def cell_records(case, cell, streams, trace=None):
         fetch_time = taken_at
         timeline = capture_timeline(streams, cell["cell"], desc)
         if abort is not None and (timeline is None or timeline["start"] > abort[0]):
-            # armed, never started
+            # armed, never started; the descriptor behind it stays in the shadow and is dropped
             events.append((abort[0] / 2, ORDER_OCCASION, index, subframe, tag,
                            records.summary(common.STATUS_ABORTED, 0, 0, 0, 0)))
+            armed_at = float("inf")
             continue
         previous_start = subframe
         armed_start_time = subframe * common.SUBFRAME_SAMPLES

@@ -742,21 +742,23 @@ module ykp_tb_errors;
         do
           @(negedge tb.clk);
         while (!(scoreboard.written[0] >= 1 && scoreboard.written[0] + 2 <= old_records &&
-                 tb.u_dut.u_perf_mon.writes_out[0] == 0 && tb.axi_awvalid && tb.axi_awid == 1 &&
-                 !tb.axi_awready) && !tb.u_radio.done);
-        check_true("cell 0 with records queued and no write outstanding while cell 1 offers a burst",
+                 tb.u_dut.u_perf_mon.writes_out[0] == 0 && tb.axi_awvalid && tb.axi_awready &&
+                 tb.axi_awid == 1) && !tb.u_radio.done);
+        check_true("a burst of cell 1 starts while cell 0 has records queued and no write outstanding",
                    !tb.u_radio.done);
         if (!tb.u_radio.done) begin
-          force tb.u_mem.awready = 1'b0;
-          $display("[%0d] abort_queued: %0d of %0d records of tag %0d written, write addresses held off",
+          // the burst of cell 1 keeps the write channel until its data is taken
+          @(posedge tb.clk);
+          force tb.u_mem.wready = 1'b0;
+          $display("[%0d] abort_queued: %0d of %0d records of tag %0d written, write data held off",
                    tb.cycle, scoreboard.written[0], old_records, old_tag);
           repeat (200) @(posedge tb.clk);
           check_equal("cell 0 writes outstanding at the abort", tb.u_dut.u_perf_mon.writes_out[0], 0);
           tb.reg_write(CellBase[0] + RegCtrl, 32'h2);
           abort_cycle = tb.cycle;
           repeat (3000) @(posedge tb.clk);
-          release tb.u_mem.awready;
-          $display("[%0d] abort_queued: write addresses taken again", tb.cycle);
+          release tb.u_mem.wready;
+          $display("[%0d] abort_queued: write data taken again", tb.cycle);
           while (!tb.irq[0] && tb.cycle - abort_cycle < 60000) @(posedge tb.clk);
           done_cycle = tb.cycle;
           check_true("cell 0 abort done", tb.irq[0]);
