@@ -138,6 +138,10 @@ The interface specification leaves the order of records of different occasions o
      - an error response on the sixth record of cell 0 on a ring of four that software drains: ``RRING_WR`` stays, the next record takes the same slot, no record of an earlier lap is visible, ``CNT_RPT_ERROR`` 1 and ``STATUS`` bit 3, one record write outstanding per cell
    * - ``abort_queued``
      - abort of cell 0 with records in its report queue and no write of its own outstanding while a burst of cell 1 holds the write channel: every record of the old work written before abort done and none after, then the cell enabled again with a new report ring
+   * - ``abort_late``
+     - abort of cell 0 while the detector works on the last root of an occasion whose items were all issued: its detections are written and its summary says aborted, then the cell runs two more occasions
+   * - ``abort_sweep``
+     - thirteen two-repetition occasions of cell 0, each aborted 21 to 0 cycles before the capture end that the first, complete occasion shows, so that the aborts fall on both sides of the hand-off of the second repetition: every abort completes, every aborted occasion has an aborted summary, and the four occasions after the last abort complete with no overrun or expiry
    * - ``det_guard0``, ``det_guard2``
      - ``GUARD`` 0 and 2, long and short, UEs at zero delay and at the largest delay of a window, run by ``dv/det_check.py``: records against the fixed-point model, preambles against the case and the floating-point model
    * - ``det_sidelobe_distance``, ``det_sidelobe_strong``

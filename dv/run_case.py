@@ -26,7 +26,8 @@ DIRECTED = ("regs", "desc_err", "axi_err", "abort", "irq")
 CASE_TESTS = {"ring_full": "err_ring", "queue_full": "err_queue", "err_desc": "err_desc", "err_axi": "err_axi",
               "err_lanes": "err_streams", "err_stall": "err_streams", "err_sparse": "err_sparse",
               "err_reset": "err_reset", "err_overlap": "err_overlap",
-              "overrun": "err_overrun", "abort_queued": "abort_queued"}
+              "overrun": "err_overrun", "abort_queued": "abort_queued",
+              "abort_late": "abort_late", "abort_sweep": "abort_sweep"}
 SUBFRAME_SAMPLES = 30720
 CLOSING = re.compile(r"^(\d+) passed, (\d+) failed\s*$")
 

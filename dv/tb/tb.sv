@@ -1536,6 +1536,8 @@ module tb;
       "queue_full": u_errors.test_ring(1);
       "err_reset": u_errors.test_reset();
       "abort_queued": u_errors.test_abort_queued();
+      "abort_late": u_errors.test_abort_late();
+      "abort_sweep": u_errors.test_abort_sweep();
       "err_desc", "err_axi", "err_lanes", "err_stall", "err_sparse", "err_overlap":
       u_errors.test_case_checked(test_name);
       "overrun": u_overrun.test_overrun();

@@ -786,6 +786,102 @@ module ykp_tb_errors;
     finish_case();
   endtask
 
+  // The abort is written while the detector works on the last root of an occasion whose items
+  // were all issued. Its detections are still written and its summary says aborted.
+  task automatic test_abort_late();
+    logic [31:0] data;
+    longint unsigned abort_cycle;
+    int unsigned delay;
+    int unsigned all_descriptors;
+    int summary_at = -1;
+    if (!load_case()) return;
+    end_defaults();
+    if (!$value$plusargs("descriptors0=%d", all_descriptors)) all_descriptors = desc_count[0];
+    if (!$value$plusargs("abort_delay=%d", delay)) delay = 900;
+    foreach (scoreboard.expect_list[0].record[k]) begin
+      if (summary_at < 0 && scoreboard.expect_list[0].record[k][0][7:0] == RecSummary) summary_at = k;
+    end
+    if (summary_at < 0) begin
+      check_fail("abort_late: cell 0 has no expected summary");
+      return;
+    end
+    scoreboard.expect_list[0].record[summary_at][1][2:0] = 3'd2;
+    tb.apply_reset(2 + rng.below(8));
+    fork
+      begin
+        wait (tb.u_radio.running);
+        while (tb.u_dut.u_perf_mon.all_issued[0] == 0 && !tb.u_radio.done) @(posedge tb.clk);
+        check_true("cell 0 issued every item of its occasion", !tb.u_radio.done);
+        if (!tb.u_radio.done) begin
+          repeat (delay) @(posedge tb.clk);
+          check_true("cell 0 summary not yet written at the abort", scoreboard.written[0] <= summary_at);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h2);
+          abort_cycle = tb.cycle;
+          $display("[%0d] abort_late: abort written %0d cycles after the last item of cell 0",
+                   abort_cycle, abort_cycle - tb.u_dut.u_perf_mon.all_issued_cycle[0]);
+          while (!tb.irq[0] && tb.cycle - abort_cycle < 60000) @(posedge tb.clk);
+          check_true("cell 0 abort done", tb.irq[0]);
+          $display("[%0d] abort_late: abort done, %0d records written", tb.cycle, scoreboard.written[0]);
+          tb.reg_write(CellBase[0] + RegIrqStatus, 32'h40);
+          tb.reg_write(CellBase[0] + RegDringProd, all_descriptors);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h1);
+          end_consumed[0] = all_descriptors;
+        end
+      end
+    join_none
+    run_stream(0);
+    finish_case();
+  endtask
+
+  // The first two-repetition occasion of cell 0 completes and gives the cycle of its capture end
+  // relative to its start marker. Every later one is aborted at that offset less a sweep step, so
+  // the abort write falls in the cycles around the hand-off of its second repetition. The cell is
+  // then enabled again with one more descriptor, and the last occasions must complete.
+  task automatic test_abort_sweep();
+    localparam longint unsigned SubframeCycles = 80000;
+    int unsigned steps[$] = '{21, 19, 17, 15, 13, 11, 9, 7, 5, 3, 2, 1, 0};
+    longint unsigned reference;
+    longint unsigned target;
+    longint unsigned abort_cycle;
+    int unsigned all_descriptors;
+    int unsigned spacing;
+    int unsigned first_subframe;
+    if (!load_case()) return;
+    end_defaults();
+    if (!$value$plusargs("descriptors0=%d", all_descriptors)) all_descriptors = desc_count[0];
+    if (!$value$plusargs("sweep_spacing=%d", spacing)) spacing = 3;
+    if (!$value$plusargs("sweep_first=%d", first_subframe)) first_subframe = 1;
+    tb.apply_reset(2 + rng.below(8));
+    fork
+      begin
+        wait (tb.u_radio.running);
+        while (tb.u_dut.u_perf_mon.cap_done_count[0] == 0 && !tb.u_radio.done) @(posedge tb.clk);
+        reference = tb.u_dut.u_perf_mon.cap_done_last[0];
+        $display("[%0d] abort_sweep: capture end of the reference occasion at cycle %0d", tb.cycle,
+                 reference);
+        foreach (steps[k]) begin
+          // a write completes two cycles after it starts
+          target = reference + (k + 1) * spacing * SubframeCycles - steps[k];
+          while (tb.u_dut.u_perf_mon.cycle + 2 < target && !tb.u_radio.done) @(posedge tb.clk);
+          if (tb.u_radio.done) break;
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h2);
+          abort_cycle = tb.u_dut.u_perf_mon.cycle;
+          $display("[%0d] abort_sweep: abort %0d written %0d cycles before the capture end (%0d CapDone so far)",
+                   tb.cycle, k + 1, longint'(target + steps[k]) - longint'(abort_cycle),
+                   tb.u_dut.u_perf_mon.cap_done_count[0]);
+          while (!tb.irq[0] && tb.u_dut.u_perf_mon.cycle - abort_cycle < 60000) @(posedge tb.clk);
+          check_true($sformatf("cell 0 abort %0d done", k + 1), tb.irq[0]);
+          tb.reg_write(CellBase[0] + RegIrqStatus, 32'h40);
+          tb.reg_write(CellBase[0] + RegDringProd, k + 3 == steps.size() + 2 ? all_descriptors : k + 3);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h1);
+        end
+        end_consumed[0] = all_descriptors;
+      end
+    join_none
+    run_stream(0);
+    finish_case();
+  endtask
+
   // resets alone and in mid-burst
   task automatic test_reset();
     logic [31:0] data;

@@ -155,6 +155,10 @@ module ykp_tb_perf_mon
 
   // figures
   longint unsigned items[Cells];
+  longint unsigned all_issued[Cells];
+  longint unsigned all_issued_cycle[Cells];
+  longint unsigned cap_done_count[Cells];
+  longint unsigned cap_done_last[Cells];
   longint unsigned tokens[Cells];
   longint unsigned gap_cycles;
   longint unsigned reaction_cycles;
@@ -290,6 +294,10 @@ module ykp_tb_perf_mon
       occasion_records[c] = 0;
       abort_bound[c] = 0;
       items[c] = 0;
+      all_issued[c] = 0;
+      all_issued_cycle[c] = 0;
+      cap_done_count[c] = 0;
+      cap_done_last[c] = 0;
       tokens[c] = 0;
       expired_tokens[c] = 0;
       aborted_tokens[c] = 0;
@@ -867,6 +875,10 @@ module ykp_tb_perf_mon
         end else begin
           occ[c][s].granted++;
           if (item.last) occ[c][s].lasts++;
+          if (occ[c][s].granted == occ[c][s].items_total) begin
+            all_issued[c]++;
+            all_issued_cycle[c] = cycle;
+          end
           if (occ[c][s].cap_done && cycle > occ[c][s].cap_done_cycle + occ[c][s].budget + 2)
             occ[c][s].late_items++;
         end
@@ -889,6 +901,8 @@ module ykp_tb_perf_mon
         if (!occ[c][s].active) open_occasion(c, s);
         occ[c][s].cap_done = 1;
         occ[c][s].cap_done_cycle = cycle;
+        cap_done_count[c]++;
+        cap_done_last[c] = cycle;
         check_ready(c, s);
       end
       if (fft_valid && fft_ready) begin
