@@ -739,17 +739,19 @@ module ykp_tb_errors;
     fork
       begin
         wait (tb.u_radio.running);
+        // a burst of cell 1 starts while cell 0 has records to write
         do
           @(negedge tb.clk);
-        while (!(scoreboard.written[0] >= 1 && scoreboard.written[0] + 2 <= old_records &&
-                 tb.u_dut.u_perf_mon.writes_out[0] == 0 && tb.axi_awvalid && tb.axi_awready &&
-                 tb.axi_awid == 1) && !tb.u_radio.done);
-        check_true("a burst of cell 1 starts while cell 0 has records queued and no write outstanding",
-                   !tb.u_radio.done);
+        while (!(scoreboard.written[0] >= 1 &&
+                 scoreboard.written[0] + tb.u_dut.u_perf_mon.writes_out[0] + 2 <= old_records &&
+                 tb.axi_awvalid && tb.axi_awready && tb.axi_awid == 1) && !tb.u_radio.done);
+        check_true("a burst of cell 1 starts while cell 0 has records to write", !tb.u_radio.done);
         if (!tb.u_radio.done) begin
-          // the burst of cell 1 keeps the write channel until its data is taken
+          // the burst of cell 1 keeps the write channel while its data is held off, and the last
+          // write of cell 0 is answered meanwhile
           @(posedge tb.clk);
           force tb.u_mem.wready = 1'b0;
+          while (tb.u_dut.u_perf_mon.writes_out[0] != 0) @(posedge tb.clk);
           $display("[%0d] abort_queued: %0d of %0d records of tag %0d written, write data held off",
                    tb.cycle, scoreboard.written[0], old_records, old_tag);
           repeat (200) @(posedge tb.clk);
