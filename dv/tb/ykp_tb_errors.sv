@@ -771,7 +771,9 @@ module ykp_tb_errors;
           check_equal("cell 0 records of the old work written by abort done", scoreboard.written[0],
                       old_records);
           tb.reg_write(CellBase[0] + RegIrqStatus, 32'h40);
-          new_base = scoreboard.rring_base[0] + 40'h10_0000;
+          // software empties the old ring before it moves the cell to the new one
+          tb.drain_ring(0);
+          new_base = scoreboard.rring_base[0] + 40'h40_0000;
           tb.reg_write(CellBase[0] + RegRringBaseLo, new_base[31:0]);
           tb.reg_write(CellBase[0] + RegRringBaseHi, 32'(new_base[39:32]));
           tb.reg_read(CellBase[0] + RegDringCons, data);
