@@ -450,7 +450,7 @@ module ykp_tb_errors;
                 28'h0, scoreboard.write_errors[c] != 0, end_read_error[c], 1'b0, end_enabled[c]},
                 $sformatf("cell %0d STATUS, no slot in use", c));
       irq_expected = '0;
-      irq_expected[IrqWritten] = scoreboard.written[c] > scoreboard.write_errors[c];
+      irq_expected[IrqWritten] = scoreboard.written[c] != 0;
       irq_expected[IrqDescError] = desc_errors != 0;
       irq_expected[IrqReadError] = end_read_error[c];
       irq_expected[IrqWriteError] = scoreboard.write_errors[c] != 0;
@@ -715,6 +715,174 @@ module ykp_tb_errors;
     tb.apply_reset(2 + rng.below(8));
     run_stream(120000);
     tail_records();
+    finish_case();
+  endtask
+
+  // Cell 0 has records waiting in its report queue, none of its writes outstanding, while a burst of
+  // cell 1 holds the write channel; the abort is written then. No record of the work from before
+  // the abort may be written after the abort is done, and the cell then reports to a new ring.
+  task automatic test_abort_queued();
+    logic [31:0] data;
+    logic [7:0] old_tag;
+    int unsigned old_records = 0;
+    longint unsigned abort_cycle;
+    longint unsigned done_cycle;
+    logic [39:0] new_base;
+    int unsigned all_descriptors;
+    if (!load_case()) return;
+    if (!$value$plusargs("descriptors0=%d", all_descriptors)) all_descriptors = desc_count[0];
+    end_defaults();
+    old_tag = scoreboard.expect_list[0].record[0][0][55:48];
+    foreach (scoreboard.expect_list[0].record[k])
+    if (scoreboard.expect_list[0].record[k][0][55:48] == old_tag) old_records++;
+    tb.apply_reset(2 + rng.below(8));
+    fork
+      begin
+        wait (tb.u_radio.running);
+        // a burst of cell 1 starts while cell 0 has records to write
+        do
+          @(negedge tb.clk);
+        while (!(scoreboard.written[0] >= 1 &&
+                 scoreboard.written[0] + tb.u_dut.u_perf_mon.writes_out[0] + 2 <= old_records &&
+                 tb.axi_awvalid && tb.axi_awready && tb.axi_awid == 1) && !tb.u_radio.done);
+        check_true("a burst of cell 1 starts while cell 0 has records to write", !tb.u_radio.done);
+        if (!tb.u_radio.done) begin
+          // the burst of cell 1 keeps the write channel while its data is held off, and the last
+          // write of cell 0 is answered meanwhile
+          @(posedge tb.clk);
+          force tb.u_mem.wready = 1'b0;
+          while (tb.u_dut.u_perf_mon.writes_out[0] != 0) @(posedge tb.clk);
+          $display("[%0d] abort_queued: %0d of %0d records of tag %0d written, write data held off",
+                   tb.cycle, scoreboard.written[0], old_records, old_tag);
+          repeat (200) @(posedge tb.clk);
+          check_equal("cell 0 writes outstanding at the abort", tb.u_dut.u_perf_mon.writes_out[0], 0);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h2);
+          abort_cycle = tb.cycle;
+          repeat (3000) @(posedge tb.clk);
+          release tb.u_mem.wready;
+          $display("[%0d] abort_queued: write data taken again", tb.cycle);
+          while (!tb.irq[0] && tb.cycle - abort_cycle < 60000) @(posedge tb.clk);
+          done_cycle = tb.cycle;
+          check_true("cell 0 abort done", tb.irq[0]);
+          $display("[%0d] abort_queued: abort done %0d cycles after the abort write, %0d of %0d old records written",
+                   done_cycle, done_cycle - abort_cycle, scoreboard.written[0], old_records);
+          scoreboard.stale_tag[0] = old_tag;
+          scoreboard.stale_from[0] = done_cycle;
+          check_equal("cell 0 records of the old work written by abort done", scoreboard.written[0],
+                      old_records);
+          tb.reg_write(CellBase[0] + RegIrqStatus, 32'h40);
+          // software empties the old ring before it moves the cell to the new one
+          tb.drain_ring(0);
+          new_base = scoreboard.rring_base[0] + 40'h40_0000;
+          tb.reg_write(CellBase[0] + RegRringBaseLo, new_base[31:0]);
+          tb.reg_write(CellBase[0] + RegRringBaseHi, 32'(new_base[39:32]));
+          tb.reg_read(CellBase[0] + RegDringCons, data);
+          check_equal("cell 0 DRING_CONS after the abort", data, desc_count[0]);
+          tb.reg_write(CellBase[0] + RegDringProd, all_descriptors);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h1);
+          end_consumed[0] = all_descriptors;
+          $display("[%0d] abort_queued: cell 0 enabled again with its report ring at 0x%010h", tb.cycle,
+                   new_base);
+        end
+      end
+    join_none
+    run_stream(0);
+    finish_case();
+  endtask
+
+  // The abort is written while the detector works on the last root of an occasion whose items
+  // were all issued. Its detections are still written and its summary says aborted.
+  task automatic test_abort_late();
+    logic [31:0] data;
+    longint unsigned abort_cycle;
+    int unsigned delay;
+    int unsigned all_descriptors;
+    int summary_at = -1;
+    if (!load_case()) return;
+    end_defaults();
+    if (!$value$plusargs("descriptors0=%d", all_descriptors)) all_descriptors = desc_count[0];
+    if (!$value$plusargs("abort_delay=%d", delay)) delay = 900;
+    foreach (scoreboard.expect_list[0].record[k]) begin
+      if (summary_at < 0 && scoreboard.expect_list[0].record[k][0][7:0] == RecSummary) summary_at = k;
+    end
+    if (summary_at < 0) begin
+      check_fail("abort_late: cell 0 has no expected summary");
+      return;
+    end
+    scoreboard.expect_list[0].record[summary_at][1][2:0] = 3'd2;
+    tb.apply_reset(2 + rng.below(8));
+    fork
+      begin
+        wait (tb.u_radio.running);
+        while (tb.u_dut.u_perf_mon.all_issued[0] == 0 && !tb.u_radio.done) @(posedge tb.clk);
+        check_true("cell 0 issued every item of its occasion", !tb.u_radio.done);
+        if (!tb.u_radio.done) begin
+          repeat (delay) @(posedge tb.clk);
+          check_true("cell 0 summary not yet written at the abort", scoreboard.written[0] <= summary_at);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h2);
+          abort_cycle = tb.cycle;
+          $display("[%0d] abort_late: abort written %0d cycles after the last item of cell 0",
+                   abort_cycle, abort_cycle - tb.u_dut.u_perf_mon.all_issued_cycle[0]);
+          while (!tb.irq[0] && tb.cycle - abort_cycle < 60000) @(posedge tb.clk);
+          check_true("cell 0 abort done", tb.irq[0]);
+          $display("[%0d] abort_late: abort done, %0d records written", tb.cycle, scoreboard.written[0]);
+          tb.reg_write(CellBase[0] + RegIrqStatus, 32'h40);
+          tb.reg_write(CellBase[0] + RegDringProd, all_descriptors);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h1);
+          end_consumed[0] = all_descriptors;
+        end
+      end
+    join_none
+    run_stream(0);
+    finish_case();
+  endtask
+
+  // The first two-repetition occasion of cell 0 completes and gives the cycle of its capture end
+  // relative to its start marker. Every later one is aborted at that offset less a sweep step, so
+  // the abort write falls in the cycles around the hand-off of its second repetition. The cell is
+  // then enabled again with one more descriptor, and the last occasions must complete.
+  task automatic test_abort_sweep();
+    localparam longint unsigned SubframeCycles = 80000;
+    int unsigned steps[$] = '{21, 19, 17, 15, 13, 11, 9, 7, 5, 3, 2, 1, 0};
+    longint unsigned reference;
+    longint unsigned target;
+    longint unsigned abort_cycle;
+    int unsigned all_descriptors;
+    int unsigned spacing;
+    int unsigned first_subframe;
+    if (!load_case()) return;
+    end_defaults();
+    if (!$value$plusargs("descriptors0=%d", all_descriptors)) all_descriptors = desc_count[0];
+    if (!$value$plusargs("sweep_spacing=%d", spacing)) spacing = 3;
+    if (!$value$plusargs("sweep_first=%d", first_subframe)) first_subframe = 1;
+    tb.apply_reset(2 + rng.below(8));
+    fork
+      begin
+        wait (tb.u_radio.running);
+        while (tb.u_dut.u_perf_mon.cap_done_count[0] == 0 && !tb.u_radio.done) @(posedge tb.clk);
+        reference = tb.u_dut.u_perf_mon.cap_done_last[0];
+        $display("[%0d] abort_sweep: capture end of the reference occasion at cycle %0d", tb.cycle,
+                 reference);
+        foreach (steps[k]) begin
+          // a write completes two cycles after it starts
+          target = reference + (k + 1) * spacing * SubframeCycles - steps[k];
+          while (tb.u_dut.u_perf_mon.cycle + 2 < target && !tb.u_radio.done) @(posedge tb.clk);
+          if (tb.u_radio.done) break;
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h2);
+          abort_cycle = tb.u_dut.u_perf_mon.cycle;
+          $display("[%0d] abort_sweep: abort %0d written %0d cycles before the capture end (%0d CapDone so far)",
+                   tb.cycle, k + 1, longint'(target + steps[k]) - longint'(abort_cycle),
+                   tb.u_dut.u_perf_mon.cap_done_count[0]);
+          while (!tb.irq[0] && tb.u_dut.u_perf_mon.cycle - abort_cycle < 60000) @(posedge tb.clk);
+          check_true($sformatf("cell 0 abort %0d done", k + 1), tb.irq[0]);
+          tb.reg_write(CellBase[0] + RegIrqStatus, 32'h40);
+          tb.reg_write(CellBase[0] + RegDringProd, k + 3 == steps.size() + 2 ? all_descriptors : k + 3);
+          tb.reg_write(CellBase[0] + RegCtrl, 32'h1);
+        end
+        end_consumed[0] = all_descriptors;
+      end
+    join_none
+    run_stream(0);
     finish_case();
   endtask
 

@@ -136,6 +136,9 @@ module ykp_tb_perf_mon
   longint unsigned abort_bound[Cells];
   bit abort_checked[Cells];
   bit latency_measured[Cells];
+  bit join_checked[Cells];
+  bit log_transforms;
+  int unsigned join_bound[Cells];
   reg_check_t reg_checks[$];
   relaxed_t relaxed[int unsigned];
 
@@ -152,6 +155,10 @@ module ykp_tb_perf_mon
 
   // figures
   longint unsigned items[Cells];
+  longint unsigned all_issued[Cells];
+  longint unsigned all_issued_cycle[Cells];
+  longint unsigned cap_done_count[Cells];
+  longint unsigned cap_done_last[Cells];
   longint unsigned tokens[Cells];
   longint unsigned gap_cycles;
   longint unsigned reaction_cycles;
@@ -184,6 +191,16 @@ module ykp_tb_perf_mon
   int unsigned interval_count;
   int unsigned run_cell;
   int unsigned run_length;
+
+  // wait of a cell that becomes eligible, in items of the other cell
+  bit was_eligible[Cells];
+  bit join_open[Cells];
+  bit join_contended[Cells];
+  int unsigned join_others[Cells];
+  longint unsigned join_start[Cells];
+  int unsigned joins[Cells];
+  int unsigned join_worst[Cells];
+  longint unsigned join_worst_cycle[Cells];
 
   // expiry figures
   longint unsigned expired_tokens[Cells];
@@ -230,6 +247,8 @@ module ykp_tb_perf_mon
       last_response[c] = 0;
       abort_open[c] = 0;
       w_count[c] = 0;
+      was_eligible[c] = 0;
+      join_open[c] = 0;
       third_pending_key[c].delete();
       third_pending_cycle[c].delete();
     end
@@ -241,6 +260,7 @@ module ykp_tb_perf_mon
 
   initial begin
     enabled = 0;
+    log_transforms = 0;
     grace = 16;
     check_gaps = 0;
     check_buffer_waits = 0;
@@ -266,9 +286,18 @@ module ykp_tb_perf_mon
       budget_checked[c] = 0;
       abort_checked[c] = 0;
       latency_measured[c] = 0;
+      join_checked[c] = 0;
+      join_bound[c] = 0;
+      joins[c] = 0;
+      join_worst[c] = 0;
+      join_worst_cycle[c] = 0;
       occasion_records[c] = 0;
       abort_bound[c] = 0;
       items[c] = 0;
+      all_issued[c] = 0;
+      all_issued_cycle[c] = 0;
+      cap_done_count[c] = 0;
+      cap_done_last[c] = 0;
       tokens[c] = 0;
       expired_tokens[c] = 0;
       aborted_tokens[c] = 0;
@@ -343,6 +372,16 @@ module ykp_tb_perf_mon
     if (word == "LATENCY") begin
       if ($sscanf(text, "PERF LATENCY %d", cell_id) != 1 || cell_id >= Cells) return 0;
       latency_measured[cell_id] = 1;
+      return 1;
+    end
+    if (word == "TRANSFORMS") begin
+      log_transforms = 1;
+      return 1;
+    end
+    if (word == "JOIN") begin
+      if ($sscanf(text, "PERF JOIN %d %d", cell_id, value) != 2 || cell_id >= Cells) return 0;
+      join_checked[cell_id] = 1;
+      join_bound[cell_id]   = value;
       return 1;
     end
     if (word == "THIRD") begin
@@ -766,6 +805,17 @@ module ykp_tb_perf_mon
         else eligible_age[k] = 0;
       end
 
+      // a cell joins when it becomes eligible; its wait counts the other cell's items
+      for (int k = 0; k < Cells; k++) begin
+        if (eligible(k) && !was_eligible[k] && !join_open[k]) begin
+          join_open[k] = 1;
+          join_others[k] = 0;
+          join_contended[k] = backlog(1 - k);
+          join_start[k] = cycle;
+        end
+        was_eligible[k] = eligible(k);
+      end
+
       // spacing is measured between transfers with a backlog in every cycle between them
       if (!any_backlog) begin
         close_run();
@@ -780,6 +830,26 @@ module ykp_tb_perf_mon
         c = item.cell_id;
         s = item.slot;
         items[c]++;
+        if (join_open[1-c]) join_others[1-c]++;
+        if (join_open[c]) begin
+          join_open[c] = 0;
+          if (join_contended[c]) begin
+            joins[c]++;
+            if (join_others[c] > join_worst[c]) begin
+              join_worst[c] = join_others[c];
+              join_worst_cycle[c] = join_start[c];
+            end
+            if (join_checked[c]) begin
+              ykp_tb_pkg::check_true($sformatf(
+                                     "cell %0d eligible at cycle %0d: first item after %0d items of the other cell, bound %0d",
+                                     c,
+                                     join_start[c],
+                                     join_others[c],
+                                     join_bound[c]
+                                     ), join_others[c] <= join_bound[c]);
+            end
+          end
+        end
         if (previous_transfer_valid) begin
           spacing = cycle - previous_transfer;
           if (spacing > spacing_max) spacing_max = spacing;
@@ -805,6 +875,10 @@ module ykp_tb_perf_mon
         end else begin
           occ[c][s].granted++;
           if (item.last) occ[c][s].lasts++;
+          if (occ[c][s].granted == occ[c][s].items_total) begin
+            all_issued[c]++;
+            all_issued_cycle[c] = cycle;
+          end
           if (occ[c][s].cap_done && cycle > occ[c][s].cap_done_cycle + occ[c][s].budget + 2)
             occ[c][s].late_items++;
         end
@@ -827,11 +901,14 @@ module ykp_tb_perf_mon
         if (!occ[c][s].active) open_occasion(c, s);
         occ[c][s].cap_done = 1;
         occ[c][s].cap_done_cycle = cycle;
+        cap_done_count[c]++;
+        cap_done_last[c] = cycle;
         check_ready(c, s);
       end
       if (fft_valid && fft_ready) begin
         c = fft.cell_id;
         s = fft.slot;
+        if (log_transforms) $display("perf: cell %0d slot %0d repetition %0d transform done at cycle %0d", c, s, fft.rep, cycle);
         if (!occ[c][s].active) open_occasion(c, s);
         occ[c][s].reps_done++;
         check_ready(c, s);
@@ -874,6 +951,7 @@ module ykp_tb_perf_mon
           if (!abort_open[k]) begin
             abort_open[k]  = 1;
             abort_write[k] = cycle;
+            if (log_transforms) $display("perf: cell %0d abort written at cycle %0d", k, cycle);
           end
         end
         if (abort_open[k] && irq[k] && !irq_before[k]) begin
@@ -1014,6 +1092,17 @@ module ykp_tb_perf_mon
             expired_tokens[c],
             aborted_tokens[c]
         );
+      if (joins[c] != 0 || join_checked[c])
+        $display(
+            "perf: cell %0d joined %0d times while the other cell had work, at most %0d items of the other cell before its first (join at cycle %0d)",
+            c,
+            joins[c],
+            join_worst[c],
+            join_worst_cycle[c]
+        );
+      if (join_checked[c])
+        ykp_tb_pkg::check_true($sformatf("cell %0d joined while the other cell had work", c),
+                               joins[c] != 0);
       if (budget_checked[c]) begin
         ykp_tb_pkg::check_true($sformatf("cell %0d had budget expiries", c),
                                expired_tokens[c] != 0);

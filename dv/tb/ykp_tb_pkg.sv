@@ -86,6 +86,7 @@ package ykp_tb_pkg;
     rec_t record[$];
     rec_t mask[$];
     int unsigned line[$];
+    bit taken[$];
   endclass
 
   typedef struct {
@@ -123,9 +124,24 @@ package ykp_tb_pkg;
     int unsigned latency_count;
     bit verbose;
 
+    // The records of different occasions of a cell may interleave. Each written record is then
+    // matched with the first record not yet seen of its occasion (subframe and tag), and its
+    // sequence number is checked only for contiguity.
+    bit free_order;
+
+    // at most this many record writes of a cell without their response, 0 for no check
+    int unsigned writes_allowed;
+
+    // records of an aborted tag must not be answered from this cycle on, 0 for no check
+    longint unsigned stale_from[NumCells];
+    logic [7:0] stale_tag[NumCells];
+
     function new();
       foreach (expect_list[c]) expect_list[c] = new();
       verbose = 0;
+      free_order = 0;
+      writes_allowed = 0;
+      foreach (stale_from[c]) stale_from[c] = 0;
       latency_bound = 0;
       stream_start = 0;
       clear_run();
@@ -223,6 +239,7 @@ package ykp_tb_pkg;
         expect_list[cell_id].record.push_back(words);
         expect_list[cell_id].mask.push_back(have_mask ? pending_mask : '1);
         expect_list[cell_id].line.push_back(line_number);
+        expect_list[cell_id].taken.push_back(0);
         have_mask = 0;
       end
       $fclose(fd);
@@ -242,7 +259,9 @@ package ykp_tb_pkg;
       return stream_start + (125 * beat) / 96;
     endfunction
 
-    // a record whose write response arrived, in write order of its cell
+    // A record whose write response arrived, in write order of its cell. Each record goes to the
+    // slot of RRING_WR, which only an OKAY response advances; a record with an error response is
+    // lost and the next one takes its slot.
     function void record_written(int cell_id, longint unsigned address, rec_t rec, bit error,
                                  longint unsigned cycle);
       int unsigned ring_index = written[cell_id] & 16'hFFFF;
@@ -252,10 +271,20 @@ package ykp_tb_pkg;
       expected_address = rring_base[cell_id] + 32 * (ring_index % ring_size);
       check_equal($sformatf("cell %0d record %0d address", cell_id, written[cell_id]), address,
                   expected_address);
-      ring_record[cell_id][ring_index] = rec;
-      ring_error[cell_id][ring_index]  = error;
-      written[cell_id]++;
-      if (error) write_errors[cell_id]++;
+      if (stale_from[cell_id] != 0 && cycle >= stale_from[cell_id] &&
+          rec[0][55:48] == stale_tag[cell_id]) begin
+        check_fail($sformatf("cell %0d record of tag %0d from before the abort written after it: %s",
+                             cell_id, stale_tag[cell_id], rec_text(rec)));
+      end
+      if (error) begin
+        write_errors[cell_id]++;
+        $display("[%0d] cell %0d record seq %0d lost with an error response at ring index %0d",
+                 cycle, cell_id, rec[0][31:16], ring_index);
+      end else begin
+        ring_record[cell_id][ring_index] = rec;
+        ring_error[cell_id][ring_index]  = 0;
+        written[cell_id]++;
+      end
       if (verbose) $display("[%0d] cell %0d wrote record %s", cycle, cell_id, rec_text(rec));
       measure_latency(cell_id, rec, cycle);
       compare(cell_id, rec);
@@ -335,6 +364,11 @@ package ykp_tb_pkg;
         dropped[cell_id] += gap;
       end
 
+      if (free_order) begin
+        compare_free(cell_id, rec);
+        return;
+      end
+
       if (position[cell_id] >= count) begin
         extra[cell_id]++;
         check_fail($sformatf(
@@ -365,6 +399,62 @@ package ykp_tb_pkg;
                    });
       end
       position[cell_id]++;
+    endfunction
+
+    function automatic bit same_occasion(rec_t a, rec_t b);
+      return a[0][47:32] == b[0][47:32] && a[0][55:48] == b[0][55:48];
+    endfunction
+
+    function void compare_free(int cell_id, rec_t rec);
+      int unsigned count = expect_list[cell_id].record.size();
+      int found = -1;
+      rec_t mask;
+      while (expect_list[cell_id].taken.size() < count) expect_list[cell_id].taken.push_back(0);
+      for (int unsigned k = position[cell_id]; k < count; k++) begin
+        if (expect_list[cell_id].taken[k]) continue;
+        if (same_occasion(rec, expect_list[cell_id].record[k])) begin
+          found = k;
+          break;
+        end
+      end
+      if (found < 0) begin
+        extra[cell_id]++;
+        check_fail($sformatf(
+                   "cell %0d extra record of subframe %0d tag %0d: %s",
+                   cell_id,
+                   rec[0][47:32],
+                   rec[0][55:48],
+                   rec_text(
+                       rec
+                   )
+                   ));
+        return;
+      end
+      mask = expect_list[cell_id].mask[found];
+      mask[0][31:16] = '0;
+      mask[0][8] = 1'b0;
+      if (masked_equal(rec, expect_list[cell_id].record[found], mask)) begin
+        check_pass();
+      end else begin
+        mismatches[cell_id]++;
+        check_fail({
+                   $sformatf(
+                       "cell %0d record %0d (expected.txt line %0d) differs\n",
+                       cell_id,
+                       found,
+                       expect_list[cell_id].line[found]
+                   ),
+                   $sformatf("  expected %s\n", rec_text(expect_list[cell_id].record[found])),
+                   $sformatf("  observed %s\n", rec_text(rec)),
+                   $sformatf("  mask     %s", rec_text(mask))
+                   });
+      end
+      if (found != position[cell_id])
+        $display("cell %0d record of subframe %0d tag %0d written ahead of %0d earlier expected records",
+                 cell_id, rec[0][47:32], rec[0][55:48], found - position[cell_id]);
+      expect_list[cell_id].taken[found] = 1;
+      while (position[cell_id] < count && expect_list[cell_id].taken[position[cell_id]])
+        position[cell_id]++;
     endfunction
 
     // missing records at the end of a run
