@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. The last column names the test or run that covers the row, or says that none does yet.
+The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. Rows DR-17 to DR-22 come from a second reading of the plan against the requirements, in which nothing was run; each was then tried on the design, and the fix column says whether the design already handled it. Rows DR-23 to DR-33 come from the review of the changed plan (forward FFT scaling, window guard register, sidelobe rule by distance, capture and abort bookkeeping, front-end arithmetic), with two found while the change was built. The last column names the test or run that covers the row, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +80,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR-14
      - Review of DR-12: Ncs·M/NZC below G + 1 points (long Ncs 1 and 2, short Ncs 1). Long, Ncs 1, shift 5, zero delay: preamble 4 is reported; shift 0: the UE is missed.
      - low
-     - None: these values are outside the configuration tables but inside the descriptor's valid range. The limit is stated in the detector section.
+     - None at first: these values are outside the configuration tables but inside the descriptor's valid range. The guard is now cut to the window length (DR-26).
      - none yet
    * - DR-15
      - Review of DR-12: the first statement of the consequence said that a delay beyond the window less the guard goes to the next shift. For shift 0 it falls in the untracked points and is not reported; with Ncs 0 the timing advance clamps to 0.
@@ -92,4 +92,88 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - Accepted as the price of detecting UEs at zero delay; the cost is stated in the detector section.
      - none (a limit, not a test)
-
+   * - DR-17
+     - Second reading: occasions at subframes 10 and 11, one stream stops in subframe 10, so capture 10 closes late in subframe 11. Marker 11 falls in the open capture and is ignored, descriptor 11 waits for its count to come round again (65.5 s) and blocks every later descriptor.
+     - high
+     - Already handled: the next descriptor is armed when the previous capture starts, and an occasion whose start marker falls in an open capture is refused with an incomplete summary at its own deadline, so the cell goes on with the next descriptor. The interface specification now states it.
+     - top-level test ``err_stall_next``
+   * - DR-18
+     - Second reading: weights 15, cell B at 64 roots alone. Cell A becomes eligible with no credit and waits for B's other 14 items, 82,116 cycles for A's last report.
+     - high
+     - Already handled: a cell that becomes eligible starts a new round for every eligible cell.
+     - top-level tests ``perf_join_w15`` and ``perf_isolation_w15``
+   * - DR-19
+     - Second reading: the flat sidelobe ratio. Long, Ncs 119: a UE 15 dB weaker 140 points from a strong one (response there about −50 dB) is rejected at a 12 dB ratio. Short, guard 0: the next window's first point is only 4.7 dB down, so a 12 dB ratio keeps a phantom and 4 dB loses real neighbours. A noise-free sweep of single UEs gave the wrong number of reports in 26 of 27 cases at short Ncs 2 and 4.
+     - high
+     - A weaker window peak is rejected when it is below the stronger one times an envelope of the correlation response at their distance, raised by the ``SIDELOBE`` margin (a generated constant table per sequence length).
+     - top-level tests ``det_sidelobe_distance``, ``det_sidelobe_strong``, ``det_sidelobe``
+   * - DR-20
+     - Second reading: abort with records waiting in the cell's report queue while the other cell holds the write channel. Abort-done must mean that no access for old work follows. The queued records were already covered by the completion condition, but a transform still owed by an aborted two-repetition capture could run after abort-done.
+     - medium
+     - Abort also waits until no transform of the cell is owed. The bound counts from the latest of the abort write, the cell's last AXI response and the end of its last forward transform.
+     - top-level tests ``abort_queued``, ``owed_abort``, ``perf_abort``
+   * - DR-21
+     - Second reading: cell B at 64 roots with an occasion every millisecond needs a fifth live descriptor, which would overwrite a root list still in use.
+     - medium
+     - Does not hold for the design: a descriptor is fetched only into a free slot, and a slot is held until its occasion's summary. The specification states it.
+     - top-level test ``perf_backlog`` (a new root list in every descriptor)
+   * - DR-22
+     - Second reading: ring wrapped, writes to slots 5 and 6 outstanding, slot 5 answered with an error. With several writes outstanding the write index passed slot 5 and software read the previous lap's record there.
+     - high
+     - One report write outstanding per cell. After an error response the write index stays, the record is counted as lost and the next record goes to the same slot.
+     - top-level tests ``rpt_error``, ``err_axi``
+   * - DR-23
+     - Changed plan: the halving stages of the forward FFT spread evenly. A clean long preamble (root 256 or 583, delay 100, 20 dB) grows almost coherently in the first stages and clips at 1.52 times full scale, so its peak power is 0.8 to 1.1 dB low. 31 of 5,028 root and delay cases clip.
+     - high
+     - The first h stages halve. No clean preamble of any long root at delays 0, 100 and 500 saturates, the largest intermediate is 2^13.9.
+     - unit test ``unit_fft_core`` (roots 256 and 583 at 20 and 30 dB at both ends of the halving range)
+   * - DR-24
+     - Found while building DR-23: an output level of about 2^12 rms per component makes a clean preamble on four antennas and two repetitions sum to about 1.4·10^10 in one PDP point, above its 32-bit range.
+     - high
+     - The halving count keeps the mean square of an output component between 2^20 and 2^22, so every combined point stays below 2^31.7.
+     - unit test ``unit_fft_core`` (energy and range); model error budget of ``make accuracy``
+   * - DR-25
+     - Changed plan: the sidelobe envelope taken around the true peak, while sampled peaks lie up to half a point off it. A true peak half a point past a window boundary gives two equal points in adjacent windows, both reported.
+     - medium
+     - The envelope is taken over the sampled response (L(1) = 0 dB), and of two equal window peaks only the lower window can be reported.
+     - top-level test ``det_straddle_half``
+   * - DR-26
+     - Changed plan: a guard larger than the window. Short Ncs 1 (1.84 points) with the reset guard of 2 reports a zero-delay UE on the previous preamble.
+     - low
+     - The detector cuts the guard to max(0, floor(Ncs·M/NZC) − 1) points.
+     - none yet
+   * - DR-27
+     - Changed plan: an abort in the cycle in which the last stream hands repetition 1 to the forward FFT. If the close event and the hand-off disagree, the half is freed under the transform or leaks.
+     - medium
+     - Already handled: the hand-off is suppressed in the close cycle, and the event and the frees come from one register.
+     - top-level test ``abort_sweep``
+   * - DR-28
+     - Changed plan: an abort while an armed and a shadow descriptor are held. If neither produced a summary, their slots would never free and abort would never complete.
+     - medium
+     - Already handled: the armed occasion ends with an aborted summary and the shadow descriptor is discarded without a record, with ``DRING_CONS`` counting both.
+     - top-level test ``owed_abort``
+   * - DR-29
+     - Changed plan: a stream stalls in capture k, so k+1 is refused. If k+1 kept the armed role until its deadline, k+2 could not be armed in time and one stall would cost three occasions.
+     - low
+     - Already handled: the armed role ends at the missed start marker, as in DR-17.
+     - top-level test ``err_stall_next``
+   * - DR-30
+     - Changed plan: long, one root, Ncs 13, a UE 50 dB above threshold A. Its far sidelobes reach about eight windows on each side, which the neighbour comparison misses (14 preambles reported).
+     - low
+     - Every window is also compared with the root's strongest other window, found during the noise phase at no extra cycle cost.
+     - top-level test ``det_sidelobe_strong``
+   * - DR-31
+     - Changed plan: the folded final stage. A pre-add of two −32,768 samples needs 17 bits, 57 operand reads per output would not fit a one-read memory, and the four contexts of a cell arrive up to 64 beats apart.
+     - low
+     - 19-bit pair sums with 19×18 products over three stages, group words read forward and mirrored from a dual-port history, and a queue of four jobs per lane.
+     - unit test ``unit_decim``; top-level test ``perf_throughput``
+   * - DR-32
+     - Changed plan: ``GUARD`` 0 brings back the case of DR-12 (long Ncs 26, shift 4, zero delay reported as preamble 5) and lets the −4.7 dB spill of a short sequence hide a weaker UE in the next window.
+     - low
+     - None: the limits of each guard value are stated in the detector section, and the reset value stays 2.
+     - none (a limit, not a test)
+   * - DR-33
+     - Changed plan: halfband stages 2 and 3 sharing one multiplier set per lane. Built and measured, the shared general multiplier and the queues that back-to-back outputs of two contexts need cost 13,500 cells and 4,300 registers more than the ten constant multipliers they replace.
+     - low
+     - Not shared: each halfband stage keeps its constant multipliers, with the products split into partial products over two stages. The front-end section states the reason.
+     - synthesis of the front end (``make synth TOP=ykp_fe``)
