@@ -39,7 +39,7 @@ TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_roo
 	perf_budget perf_third_ready perf_abort perf_join_w15 perf_backlog err_stall_next owed_stall owed_abort order_refused rpt_error abort_queued abort_late abort_sweep
 TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
-DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half
+DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half guard_cut far_sidelobe
 ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%) \
 	$(DET_TESTS:%=det_%)
 TOP_SIM = $(call sim_run,dv/tb/tb.f,tb,$(SEED),)
