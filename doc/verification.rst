@@ -148,6 +148,8 @@ The interface specification leaves the order of records of different occasions o
      - the sidelobe rule by distance: long Ncs 119 with a UE on shift 0 15 dB below a UE on shift 1, short UEs at zero delay with and without a weaker UE on the next shift, two UEs on adjacent shifts, and strong UEs at shifts 0, 4 and 8 at zero, half and largest delay without phantoms
    * - ``det_straddle_half``
      - a strong UE whose true peak lies half a point before a window boundary, so that two equal points fall in adjacent windows, long and short at three shifts: exactly one preamble
+   * - ``det_guard_cut``, ``det_far_sidelobe``
+     - ``GUARD`` 3 with short Ncs 2 and ``GUARD`` 2 with short Ncs 1, each UE on its own shift; a UE far above threshold A on long Ncs 13 and short Ncs 2 without phantoms on the shifts around it; two UEs five shifts and 20 dB apart; delays of a whole number of points and a half, each with exactly one preamble
    * - ``vl_long_one_root``
      - ``long_one_root`` built and run under Verilator
 
