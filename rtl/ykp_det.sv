@@ -14,7 +14,7 @@ module ykp_det
   localparam int unsigned SetupCycles = 20;
   localparam int unsigned DrainCycles = 7;
   localparam int unsigned NoiseCycles = PdpW + 2;
-  localparam int unsigned EvalDrainCycles = 19;
+  localparam int unsigned EvalDrainCycles = 21;
   localparam int unsigned StepW = 6;
   localparam int unsigned BaseW = RootPosW + NzcW;
   localparam int unsigned SpanW = WindowCountW + NzcW;
@@ -49,6 +49,7 @@ module ykp_det
   logic [ThreshBW-1:0] thresh_b_q;
   logic [FactorW-1:0] sidelobe_q;
   logic [FactorW-1:0] pre_thresh_q;
+  logic [GuardW-1:0] guard_cfg_q;
   logic [TagW-1:0] tag_q;
   subframe_t subframe_q;
 
@@ -67,6 +68,7 @@ module ykp_det
       thresh_b_q <= accept_cfg.thresh_b;
       sidelobe_q <= accept_cfg.sidelobe;
       pre_thresh_q <= accept_cfg.pre_thresh;
+      guard_cfg_q <= accept_cfg.guard;
       tag_q <= accept_cfg.tag;
       subframe_q <= accept_cfg.start_subframe;
     end
@@ -111,6 +113,8 @@ module ykp_det
   logic [WindowCountW-1:0] windows_q;
   logic [NzcW:0] span_q;
   logic [NzcW:0] top_q;
+  logic [1:0][ScaledW-1:0] top_part_q;
+  logic [1:0][ScaledW-1:0] ncs_part_q;
   logic [ScaledW-1:0] top_scaled_q;
   logic [ScaledW-1:0] ncs_scaled_q;
   sixteenth_t ncs_sixteenth;
@@ -118,8 +122,45 @@ module ykp_det
   logic [BaseW-1:0] base_room;
 
   assign base_room = BaseW'(MaxWindows) - base_q;
+
+  // products by the scale constant in two parts, added a cycle later
+  localparam int unsigned ScaleSplit = 9;
+  localparam int unsigned ScaleMask = 2 ** ScaleSplit - 1;
+
+  function automatic logic [1:0][ScaledW-1:0] scale_parts(input logic [NzcW:0] x,
+                                                          input logic short_seq);
+    logic [1:0][ScaledW-1:0] part;
+    if (short_seq) begin
+      part[0] = ScaledW'(x * (ScaleShort & ScaleMask));
+      part[1] = ScaledW'(x * (ScaleShort & ~ScaleMask));
+    end else begin
+      part[0] = ScaledW'(x * (ScaleLong & ScaleMask));
+      part[1] = ScaledW'(x * (ScaleLong & ~ScaleMask));
+    end
+    return part;
+  endfunction
   assign ncs_sixteenth = SixteenthW'((ncs_scaled_q + ScaledW'(2048)) >> 12);
   assign ncs_bound = BoundW'((ncs_sixteenth + SixteenthW'(15)) >> 4);
+
+  // the guard is cut to one point less than the whole points of a window, so that a UE at
+  // zero delay still lands in its own window at short Ncs
+  localparam int unsigned NcsPointsW = SixteenthW - 4;
+
+  logic [NcsPointsW-1:0] ncs_points;
+  logic [GuardW-1:0] guard_q;
+
+  assign ncs_points = ncs_sixteenth[SixteenthW-1:4];
+
+  always_ff @(posedge clk) begin
+    if (ncs_q == '0 || ncs_points > NcsPointsW'(guard_cfg_q)) guard_q <= guard_cfg_q;
+    else if (ncs_points == '0) guard_q <= '0;
+    else guard_q <= GuardW'(ncs_points - 1'b1);
+  end
+
+  // first word of the pass, the guard before the end of the buffer
+  logic [WordAddrW-1:0] guard_word;
+
+  assign guard_word = (guard_q == '0) ? '0 : WordAddrW'(half_points - BoundW'(guard_q));
 
   always_ff @(posedge clk) begin
     base_q <= BaseW'(job_q.root_pos * shifts);
@@ -128,8 +169,10 @@ module ykp_det
     else windows_q <= WindowCountW'(base_room);
     span_q <= (NzcW + 1)'(SpanW'(windows_q - 1'b1) * SpanW'(ncs_q));
     top_q <= {1'b0, nzc} - span_q;
-    top_scaled_q <= job_q.short_seq ? ScaledW'(top_q * ScaleShort) : ScaledW'(top_q * ScaleLong);
-    ncs_scaled_q <= job_q.short_seq ? ScaledW'(ncs_q * ScaleShort) : ScaledW'(ncs_q * ScaleLong);
+    top_part_q <= scale_parts(top_q, job_q.short_seq);
+    ncs_part_q <= scale_parts({1'b0, ncs_q}, job_q.short_seq);
+    top_scaled_q <= top_part_q[1] + top_part_q[0];
+    ncs_scaled_q <= ncs_part_q[1] + ncs_part_q[0];
   end
 
   // pre-threshold and absolute threshold per root
@@ -156,13 +199,22 @@ module ykp_det
   );
 
   // a point is below when point * M * 256 < PRE_THRESH * total; the quotient is rounded up
-  // by an increment on the shifted product rather than an add across its whole width
-  assign pre_round = job_q.short_seq ?
-      (factor_product >> 16) + PreW'(factor_product[15:0] != '0) :
-      (factor_product >> 18) + PreW'(factor_product[17:0] != '0);
+  // by an increment on the shifted product, its low half a cycle before its high half
+  localparam int unsigned PreLowW = PreW / 2;
+
+  logic [PreW-1:0] pre_shift_q;
+  logic pre_up_q;
+  logic [PreLowW:0] pre_low_q;
+  logic [PreW-PreLowW-1:0] pre_high_q;
+
+  assign pre_round = {pre_high_q + (PreW - PreLowW)'(pre_low_q[PreLowW]), pre_low_q[PreLowW-1:0]};
 
   always_ff @(posedge clk) begin
     if (state_q == DetSetup) begin
+      pre_shift_q <= job_q.short_seq ? (factor_product >> 16) : (factor_product >> 18);
+      pre_up_q <= job_q.short_seq ? (factor_product[15:0] != '0) : (factor_product[17:0] != '0);
+      pre_low_q <= {1'b0, pre_shift_q[PreLowW-1:0]} + (PreLowW + 1)'(pre_up_q);
+      pre_high_q <= pre_shift_q[PreW-1:PreLowW];
       pre_scaled_q <= pre_round;
       limit_q <= (pre_scaled_q > PreW'(2 ** PdpW)) ? LimitW'(2 ** PdpW) : LimitW'(pre_scaled_q);
     end
@@ -186,6 +238,41 @@ module ykp_det
     else b_level_q <= LimitW'(b_shifted_q);
   end
 
+  // reciprocal of the sidelobe margin, one quotient bit per cycle
+  localparam int unsigned RecipW = 21;
+  localparam int unsigned RecipStepW = 5;
+
+  logic [RecipStepW-1:0] recip_step_q;
+  logic [FactorW-1:0] recip_rem_q;
+  logic [RecipW-1:0] recip_quot_q;
+  logic [FactorW:0] recip_trial;
+  logic recip_fits;
+  logic [FactorW-1:0] tolerance;
+
+  assign recip_trial = {recip_rem_q, recip_step_q == '0};
+  assign recip_fits  = (recip_trial >= {1'b0, sidelobe_q});
+  assign tolerance   = (recip_quot_q[RecipW-1:FactorW] != '0) ? '1 : recip_quot_q[FactorW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recip_step_q <= RecipStepW'(RecipW);
+    end else if (accept) begin
+      recip_step_q <= '0;
+    end else if (recip_step_q < RecipStepW'(RecipW)) begin
+      recip_step_q <= recip_step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      recip_rem_q  <= '0;
+      recip_quot_q <= '0;
+    end else if (recip_step_q < RecipStepW'(RecipW)) begin
+      recip_rem_q  <= recip_fits ? FactorW'(recip_trial - {1'b0, sidelobe_q}) : recip_trial[FactorW-1:0];
+      recip_quot_q <= {recip_quot_q[RecipW-2:0], recip_fits};
+    end
+  end
+
   // window lanes: lane 0 takes points 0..M/2-1, lane 1 points M/2..M-1
   logic lane_init;
   logic seek_step;
@@ -200,6 +287,7 @@ module ykp_det
   logic [WindowW-1:0] table_rd_addr;
   window_t [1:0] table_rd_data;
   logic [1:0][MaxWindows-1:0] table_valid;
+  strong_t [1:0][1:0] lane_strongest;
 
   assign lane_init = (state_q == DetSetup) && (step_q == StepW'(SetupCycles - 1));
   assign seek_step = (state_q == DetSeek) && (lane_bound[1] <= half_points);
@@ -225,7 +313,8 @@ module ykp_det
         .table_rd_en(table_rd_en),
         .table_rd_addr(table_rd_addr),
         .table_rd_data(table_rd_data[lane]),
-        .table_valid(table_valid[lane])
+        .table_valid(table_valid[lane]),
+        .strongest(lane_strongest[lane])
     );
   end
 
@@ -264,7 +353,7 @@ module ykp_det
         end
         DetSeek: begin
           word_q <= '0;
-          addr_q <= WordAddrW'(half_points - BoundW'(GuardPoints));
+          addr_q <= guard_word;
           if (!seek_step) state_q <= DetPass;
         end
         DetPass: begin
@@ -319,7 +408,7 @@ module ykp_det
   assign pdp_rd.cell_id = job_q.cell_id;
   assign pdp_rd.buffer = job_q.pdp_buf;
   assign pdp_rd.addr = addr_q;
-  assign rd_swap = (word_q < WordAddrW'(GuardPoints));
+  assign rd_swap = (word_q < WordAddrW'(guard_q));
 
   logic [PdpRdLat-1:0] rd_valid_q;
   logic [PdpRdLat-1:0] rd_swap_q;
@@ -356,7 +445,12 @@ module ykp_det
   end
 
   // noise, largest point and sum of the points below the pre-threshold
-  logic [PdpW:0] pair_sum_q;
+  localparam int unsigned NoiseLowW = PdpSumW / 2;
+  localparam int unsigned NoiseHighW = PdpSumW - NoiseLowW;
+  localparam int unsigned PointHighW = PdpW - NoiseLowW;
+
+  logic [NoiseLowW:0] pair_low_q;
+  logic [1:0][PointHighW-1:0] pair_high_parts_q;
   logic [1:0] pair_count_q;
   pdp_t pair_max_q;
   logic pair_valid_q;
@@ -375,24 +469,24 @@ module ykp_det
   end
 
   always_ff @(posedge clk) begin
-    pair_sum_q   <= (below[0] ? {1'b0, point_q[0]} : '0) + (below[1] ? {1'b0, point_q[1]} : '0);
+    pair_low_q <= (below[0] ? {1'b0, point_q[0][NoiseLowW-1:0]} : '0) +
+        (below[1] ? {1'b0, point_q[1][NoiseLowW-1:0]} : '0);
+    pair_high_parts_q[0] <= below[0] ? point_q[0][PdpW-1:NoiseLowW] : '0;
+    pair_high_parts_q[1] <= below[1] ? point_q[1][PdpW-1:NoiseLowW] : '0;
     pair_count_q <= {1'b0, below[0]} + {1'b0, below[1]};
-    pair_max_q   <= (point_q[1] > point_q[0]) ? point_q[1] : point_q[0];
+    pair_max_q <= (point_q[1] > point_q[0]) ? point_q[1] : point_q[0];
   end
 
-  // the noise sum in two halves: the carry of the low half joins the high half a cycle later,
+  // the noise sum in two halves: the carries of the low half join the high half a cycle later,
   // which the drain phase covers
-  localparam int unsigned NoiseLowW = PdpSumW / 2;
-  localparam int unsigned NoiseHighW = PdpSumW - NoiseLowW;
-
   logic [NoiseLowW:0] noise_low_next;
   logic [NoiseLowW-1:0] noise_low_q;
   logic [NoiseHighW-1:0] noise_high_q;
   logic noise_carry_q;
-  logic [PdpW-NoiseLowW:0] pair_high_q;
+  logic [PointHighW+1:0] pair_high_q;
   logic noise_high_en_q;
 
-  assign noise_low_next = {1'b0, noise_low_q} + (NoiseLowW + 1)'(pair_sum_q[NoiseLowW-1:0]);
+  assign noise_low_next = {1'b0, noise_low_q} + (NoiseLowW + 1)'(pair_low_q[NoiseLowW-1:0]);
   assign noise_sum_q = {noise_high_q, noise_low_q};
 
   always_ff @(posedge clk) begin
@@ -401,7 +495,8 @@ module ykp_det
   end
 
   always_ff @(posedge clk) begin
-    pair_high_q <= pair_sum_q[PdpW:NoiseLowW];
+    pair_high_q <= (PointHighW + 2)'(pair_high_parts_q[0]) + (PointHighW + 2)'(pair_high_parts_q[1]) +
+        (PointHighW + 2)'(pair_low_q[NoiseLowW]);
     if (state_q == DetSetup) begin
       noise_low_q <= '0;
       noise_carry_q <= 1'b0;
@@ -488,6 +583,65 @@ module ykp_det
 
   always_ff @(posedge clk) begin
     if (state_q == DetNoise && noise_last) noise_q <= (noise_count_q == '0) ? '0 : quot_q;
+  end
+
+  // the root's two strongest windows from the four lane candidates, one per cycle. The window
+  // across M/2 can come from both lanes and keeps its larger part.
+  localparam int unsigned RankFirst = 1;
+  localparam int unsigned RankSteps = 4;
+
+  strong_t [1:0] strongest_q;
+  strong_t candidate_q;
+  logic [1:0] rank_step;
+  logic rank_en_q;
+  logic same_first;
+  logic same_second;
+  logic beats_first;
+  logic beats_second;
+
+  assign rank_step = 2'(step_q - StepW'(RankFirst));
+  assign same_first = strongest_q[0].rank.valid &&
+      candidate_q.rank.index == strongest_q[0].rank.index;
+  assign same_second = strongest_q[1].rank.valid &&
+      candidate_q.rank.index == strongest_q[1].rank.index;
+  assign beats_first = stronger(candidate_q.rank, strongest_q[0].rank);
+  assign beats_second = stronger(candidate_q.rank, strongest_q[1].rank);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rank_en_q <= 1'b0;
+    else
+      rank_en_q <= (state_q == DetNoise) && (step_q >= StepW'(RankFirst)) &&
+        (step_q < StepW'(RankFirst + RankSteps));
+  end
+
+  always_ff @(posedge clk) begin
+    candidate_q <= lane_strongest[rank_step[1]][rank_step[0]];
+  end
+
+  // the second entry is never stronger than the first, so a larger part of the second window
+  // only needs the test against the first
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q == DetSetup) begin
+      strongest_q <= '0;
+    end else if (rank_en_q && candidate_q.rank.valid) begin
+      if (same_first) begin
+        if (candidate_q.rank.peak > strongest_q[0].rank.peak) strongest_q[0] <= candidate_q;
+      end else if (same_second) begin
+        if (candidate_q.rank.peak > strongest_q[1].rank.peak) begin
+          if (beats_first) begin
+            strongest_q[0] <= candidate_q;
+            strongest_q[1] <= strongest_q[0];
+          end else begin
+            strongest_q[1] <= candidate_q;
+          end
+        end
+      end else if (beats_first) begin
+        strongest_q[0] <= candidate_q;
+        strongest_q[1] <= strongest_q[0];
+      end else if (beats_second) begin
+        strongest_q[1] <= candidate_q;
+      end
+    end
   end
 
   // group threshold on the largest point
@@ -622,8 +776,11 @@ module ykp_det
       .noise_count(noise_count_q),
       .thresh_a_sum(thresh_a_sum_q),
       .thresh_b_level(b_level_q),
-      .sidelobe(sidelobe_q),
-      .ncs_length(ncs_sixteenth),
+      .tolerance(tolerance),
+      .sidelobe_off(sidelobe_q == '0),
+      .guard(guard_q),
+      .windows(windows_q),
+      .strongest(strongest_q),
       .in_valid(ev_valid_q),
       .in_index(ev_index_q),
       .in_window(ev_window_q),
@@ -642,6 +799,7 @@ module ykp_det
   logic [NumCells-1:0][NumSlots-1:0][CountSlotW-1:0] roots_done_q;
   logic [NumCells-1:0][NumSlots-1:0][CountSlotW-1:0] detections_q;
   pdp_t [NumCells-1:0][NumSlots-1:0] noise_max_q;
+  pdp_t slot_noise_max_q;
   exp_t [NumCells-1:0][NumSlots-1:0] exp_q;
   logic detection;
 
@@ -665,11 +823,16 @@ module ykp_det
       if (state_q == DetFinish) begin
         roots_done_q[job_q.cell_id][job_q.slot] <= roots_done_q[job_q.cell_id][job_q.slot] + 1'b1;
         exp_q[job_q.cell_id][job_q.slot] <= job_q.root_exp;
-        if (noise_q > noise_max_q[job_q.cell_id][job_q.slot]) begin
+        if (noise_q > slot_noise_max_q) begin
           noise_max_q[job_q.cell_id][job_q.slot] <= noise_q;
         end
       end
     end
+  end
+
+  // the slot's largest noise so far, read while the root is in its noise phase
+  always_ff @(posedge clk) begin
+    if (state_q == DetNoise) slot_noise_max_q <= noise_max_q[job_q.cell_id][job_q.slot];
   end
 
   // records
@@ -726,6 +889,6 @@ module ykp_det
   logic unused_fields;
   assign unused_fields = ^{job_q.kind, lane_bound[0], accept_cfg.budget, accept_cfg.root_count,
                            accept_cfg.two_reps, accept_cfg.short_seq, accept_cfg.freq_shift,
-                           accept_cfg.cp_length, accept_cfg.sample_offset, accept_cfg.guard};
+                           accept_cfg.cp_length, accept_cfg.sample_offset};
 
 endmodule

@@ -3,62 +3,63 @@ module ykp_fe_cell
 #(
     parameter int unsigned Cell = 0
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // arm and abort
-    input  logic                                       arm_valid,
-    output logic                                       arm_ready,
-    input  slot_t                                      arm_slot,
-    input  occ_cfg_t                                   arm_cfg,
-    input  logic                                       cell_abort,
-    output logic                                       marker,
-    output subframe_t                                  subframe,
+    input  logic                                        arm_valid,
+    output logic                                        arm_ready,
+    input  slot_t                                       arm_slot,
+    input  occ_cfg_t                                    arm_cfg,
+    input  logic                                        cell_abort,
+    output logic                                        marker,
+    output subframe_t                                   subframe,
     // beats of the cell's two lanes
-    input  logic        [          1:0]                beat_valid,
-    input  logic        [          1:0]                beat_ctx,
-    input  logic        [          1:0]                beat_marker,
-    output logic        [          1:0]                feed,
-    output logic        [          1:0]                feed_first,
-    output logic        [          1:0][   PhaseW-1:0] feed_freq,
-    output logic        [          1:0]                feed_short,
-    output logic        [          1:0][          1:0] keep,
-    output logic                                       flush,
-    output logic                                       cap_short,
-    output logic                                       cap_two_reps,
+    input  logic        [          1:0]                 beat_valid,
+    input  logic        [          1:0]                 beat_ctx,
+    input  logic        [          1:0]                 beat_marker,
+    output logic        [          1:0]                 feed,
+    output logic        [          1:0]                 feed_first,
+    output logic        [          1:0][    PhaseW-1:0] feed_freq,
+    output logic        [          1:0]                 feed_short,
+    output logic        [          1:0][           1:0] keep,
+    output logic                                        flush,
+    output logic                                        cap_short,
+    output logic                                        cap_two_reps,
     // write queues of the two lanes
-    input  logic        [          1:0]                wr_valid,
-    input  logic        [          1:0]                wr_rep,
-    input  logic        [          1:0]                wr_bank,
-    input  logic        [          1:0][BankAddrW-1:0] wr_addr,
-    input  logic        [          1:0][    WordW-1:0] wr_data,
-    input  logic        [          1:0]                wr_last,
-    input  logic        [          1:0][  SampleW-2:0] wr_peak,
-    output logic        [          1:0]                wr_pop,
+    input  logic        [          1:0]                 wr_valid,
+    input  logic        [          1:0]                 wr_rep,
+    input  logic        [          1:0]                 wr_bank,
+    input  logic        [          1:0][ BankAddrW-1:0] wr_addr,
+    input  logic        [          1:0][     WordW-1:0] wr_data,
+    input  logic        [          1:0]                 wr_last,
+    input  logic        [          1:0][   SampleW-2:0] wr_peak,
+    input  logic        [          1:0][EnergyLenW-1:0] wr_energy_len,
+    output logic        [          1:0]                 wr_pop,
     // capture memory writes
-    output logic        [ NumBanks-1:0]                cap_we,
-    output half_t                                      cap_half,
-    output logic        [ NumBanks-1:0][BankAddrW-1:0] cap_addr,
-    output logic        [ NumBanks-1:0][    WordW-1:0] cap_data,
+    output logic        [ NumBanks-1:0]                 cap_we,
+    output half_t                                       cap_half,
+    output logic        [ NumBanks-1:0][ BankAddrW-1:0] cap_addr,
+    output logic        [ NumBanks-1:0][     WordW-1:0] cap_data,
     // half ownership
-    input  half_state_e [NumHalves-1:0]                half_state,
-    output logic                                       take_req,
-    output half_t                                      take_half,
-    input  logic                                       take_grant,
-    output logic                                       done_req,
-    output half_t                                      done_half,
-    input  logic                                       done_grant,
-    output logic                                       free_req,
-    output half_t                                      free_half,
-    input  logic                                       free_grant,
+    input  half_state_e [NumHalves-1:0]                 half_state,
+    output logic                                        take_req,
+    output half_t                                       take_half,
+    input  logic                                        take_grant,
+    output logic                                        done_req,
+    output half_t                                       done_half,
+    input  logic                                        done_grant,
+    output logic                                        free_req,
+    output half_t                                       free_half,
+    input  logic                                        free_grant,
     // transform jobs and capture events
-    output logic                                       job_valid,
-    output fft_job_t                                   job,
-    input  logic                                       job_ready,
-    output logic                                       evt_valid,
-    output cap_evt_t                                   evt,
-    input  logic                                       evt_pop,
-    output logic                                       stream_error,
-    output logic                                       overrun
+    output logic                                        job_valid,
+    output fft_job_t                                    job,
+    input  logic                                        job_ready,
+    output logic                                        evt_valid,
+    output cap_evt_t                                    evt,
+    input  logic                                        evt_pop,
+    output logic                                        stream_error,
+    output logic                                        overrun
 );
 
   localparam int unsigned Streams = NumAntennas;
@@ -140,6 +141,11 @@ module ykp_fe_cell
 
   assign arm_first_wide = {1'b0, armed_sum_q} - {1'b0, (armed_short_q ? LeadShort : LeadLong)};
   assign armed_first = arm_first_wide[SampleCountW] ? '0 : arm_first_wide[SampleCountW-1:0];
+
+  // the clamp to the marker sample, compared on the sum to keep the subtractor off the stream
+  // start path
+  logic armed_first_zero;
+  assign armed_first_zero = armed_short_q ? (armed_sum_q <= LeadShort) : (armed_sum_q <= LeadLong);
 
   logic  armed_next;
   logic  armed_next_q;
@@ -226,6 +232,7 @@ module ykp_fe_cell
   logic [1:0] rep_done_q;
   logic [1:0][Streams-1:0] ant_done_q;
   logic [Streams-1:0][PeakW-1:0] peak_q;
+  logic [Streams-1:0][EnergyLenW-1:0] energy_len_q;
   logic [Streams-1:0] started_q;
   logic [SampleCountW-1:0] elapsed_q;
   logic [6:0] rate_q;
@@ -276,6 +283,7 @@ module ykp_fe_cell
       .cell_abort        (cell_abort),
       .armed_next        (armed_next),
       .armed_first       (armed_first),
+      .armed_first_zero  (armed_first_zero),
       .armed_freq        (armed_freq_q),
       .armed_short       (armed_short_q),
       .armed_two         (armed_two_q),
@@ -429,6 +437,7 @@ module ykp_fe_cell
     for (int a = 0; a < Streams; a++) begin
       if (pick_last[a]) begin
         peak_q[a] <= wr_peak[pick];
+        energy_len_q[a] <= wr_energy_len[pick];
       end
     end
   end
@@ -513,6 +522,7 @@ module ykp_fe_cell
     job_in.short_seq = cap_short_q;
     for (int a = 0; a < Streams; a++) begin
       job_in.peak[a] = {1'b0, peak_q[a]};
+      job_in.energy_len[a] = energy_len_q[a];
     end
   end
 
@@ -534,14 +544,14 @@ module ykp_fe_cell
   assign job_valid = !job_empty;
 
   // capture events, held as pending flags and sent in a fixed priority
-  logic  done_evt_q;
-  logic  incomplete_evt_q;
-  logic  skip_evt;
-  logic  skip_pop;
+  logic done_evt_q;
+  logic incomplete_evt_q;
+  logic skip_evt;
+  logic skip_pop;
   slot_t skip_slot;
-  logic  overrun_evt_q;
-  logic  abort_cap_evt_q;
-  logic  abort_arm_evt_q;
+  logic overrun_evt_q;
+  logic abort_cap_evt_q;
+  logic abort_arm_evt_q;
   half_t reclaim_half_q;
   slot_t reclaim_slot_q;
   slot_t done_slot_q;
@@ -549,7 +559,10 @@ module ykp_fe_cell
   slot_t overrun_slot_q;
   slot_t abort_cap_slot_q;
   slot_t abort_arm_slot_q;
-  logic  take_reclaims;
+  logic [1:0] done_handed_q;
+  logic [1:0] incomplete_handed_q;
+  logic [1:0] abort_cap_handed_q;
+  logic take_reclaims;
 
   assign take_reclaims = take_grant && (half_state[take_half] == HalfCorrelate);
 
@@ -581,11 +594,13 @@ module ykp_fe_cell
       evt.slot = reclaim_slot_q;
       evt.half = reclaim_half_q;
     end else if (done_evt_q) begin
-      evt.kind = CapDone;
-      evt.slot = done_slot_q;
+      evt.kind   = CapDone;
+      evt.slot   = done_slot_q;
+      evt.handed = done_handed_q;
     end else if (incomplete_evt_q) begin
-      evt.kind = CapIncomplete;
-      evt.slot = incomplete_slot_q;
+      evt.kind   = CapIncomplete;
+      evt.slot   = incomplete_slot_q;
+      evt.handed = incomplete_handed_q;
     end else if (skip_evt) begin
       evt.kind = CapIncomplete;
       evt.slot = skip_slot;
@@ -593,8 +608,9 @@ module ykp_fe_cell
       evt.kind = CapOverrun;
       evt.slot = overrun_slot_q;
     end else if (abort_cap_evt_q) begin
-      evt.kind = CapAborted;
-      evt.slot = abort_cap_slot_q;
+      evt.kind   = CapAborted;
+      evt.slot   = abort_cap_slot_q;
+      evt.handed = abort_cap_handed_q;
     end else if (abort_arm_evt_q) begin
       evt.kind = CapAborted;
       evt.slot = abort_arm_slot_q;
@@ -656,16 +672,19 @@ module ykp_fe_cell
       reclaim_slot_q <= cap_slot_q;
     end
     if (capture_complete) begin
-      done_slot_q <= cap_slot_q;
+      done_slot_q   <= cap_slot_q;
+      done_handed_q <= {cap_two_q, 1'b1};
     end
     if (close_late) begin
-      incomplete_slot_q <= cap_slot_q;
+      incomplete_slot_q   <= cap_slot_q;
+      incomplete_handed_q <= rep_done_q;
     end
     if (start_overrun) begin
       overrun_slot_q <= armed_slot_q;
     end
     if (close_abort) begin
-      abort_cap_slot_q <= cap_slot_q;
+      abort_cap_slot_q   <= cap_slot_q;
+      abort_cap_handed_q <= rep_done_q;
     end
     if (cell_abort && armed_q) begin
       abort_arm_slot_q <= armed_slot_q;

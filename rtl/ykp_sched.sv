@@ -80,7 +80,8 @@ module ykp_sched
       .sched_free     (half.sched_free),
       .sched_free_cell(half.sched_free_cell),
       .sched_free_half(half.sched_free_half),
-      .corr_busy      (fft_done.corr_busy)
+      .corr_busy      (fft_done.corr_busy),
+      .owed           (ctl.owed)
   );
 
   // item generators
@@ -118,8 +119,8 @@ module ykp_sched
         .cand_item        (cand_item[c]),
         .busy             (gen_busy[c]),
         .grant            (gen_grant[c]),
-        .done             (gen_done[c]),
-        .done_slot        (gen_done_slot[c])
+        .finished         (gen_done[c]),
+        .finished_slot    (gen_done_slot[c])
     );
   end
 

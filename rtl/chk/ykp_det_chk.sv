@@ -9,6 +9,9 @@ module ykp_det_chk
     ykp_release_if.det releases,
     ykp_rec_if.det rec,
     input pdp_done_t job_q,
+    input logic [GuardW-1:0] guard_q,
+    input logic [GuardW-1:0] guard_cfg_q,
+    input strong_t [1:0] strongest_q,
     input logic [WindowCountW-1:0] windows_q,
     input logic lane_init
 );
@@ -80,7 +83,7 @@ module ykp_det_chk
 
   assign half_words = job_q.short_seq ? (WordAddrW + 1)'(FftShort / 2) :
       (WordAddrW + 1)'(FftLong / 2);
-  assign guard_word = WordAddrW'(half_words - (WordAddrW + 1)'(GuardPoints));
+  assign guard_word = (guard_q == '0) ? '0 : WordAddrW'(half_words - (WordAddrW + 1)'(guard_q));
 
   always_ff @(posedge clk) begin
     next_word_q <= ({1'b0, pdp_rd.addr} == half_words - 1'b1) ? '0 : pdp_rd.addr + 1'b1;
@@ -137,13 +140,28 @@ module ykp_det_chk
       lane_init |-> windows_q <= WindowCountW'(MaxWindows))
   else $error("window count above the table size");
 
+  assert property (@(posedge clk) disable iff (!rst_n) pdp_rd.en |-> $stable(guard_q))
+  else $error("guard changed during a pass");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pdp_rd.en |-> guard_q <= guard_cfg_q)
+  else $error("guard above its register field");
+
+  // the two strongest windows are distinct and in order
+  assert property (@(posedge clk) disable iff (!rst_n)
+      strongest_q[1].rank.valid |-> strongest_q[0].rank.valid &&
+      strongest_q[0].rank.index != strongest_q[1].rank.index &&
+      stronger(
+      strongest_q[0].rank, strongest_q[1].rank
+  ))
+  else $error("strongest windows out of order");
+
   // cycle budget per long root
   assert property (@(posedge clk) disable iff (!rst_n)
       busy_q && root_q && !job_q.short_seq |-> root_cycles_q < CycleW'(RootLimit))
   else $error("root took more than %0d cycles", RootLimit);
 
   logic unused_job;
-  assign unused_job = ^job_q;
+  assign unused_job = ^{job_q, strongest_q[0].position, strongest_q[1].position};
 
 endmodule
 
