@@ -17,7 +17,7 @@ Test-case files
 
 A case is a JSON object with ``seed``, ``subframes``, ``input_rms``, ``noise`` and a list ``cells``. Each cell gives ``cell``, ``skew`` (four values in beats), ring bases and sizes (``dring_base``, ``dring_log2``, ``rring_base``, ``rring_log2``), ``regs`` (``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET``, ``WEIGHT``, optionally ``IRQ_ENABLE``), ``descriptors`` and ``ues``. A descriptor gives ``start_subframe``, ``sample_offset``, ``cp_length``, ``band_offset_hz`` (or ``freq_shift``), ``ratio``, ``fft_log2``, ``repetitions``, ``ncs``, ``roots`` and ``tag``, or ``raw_words`` for a descriptor written word by word. A UE gives ``desc``, ``root_pos``, ``v``, ``delay`` (in 30.72 Msps samples), ``freq_offset_hz``, ``taps`` (pairs of delay in samples and power in dB), ``fading`` (``static`` or ``rayleigh``) and ``snr_db`` (four values). ``regs`` may also give ``GUARD``.
 
-A case may add ``stalls`` (cell, antennas and a range of sample indices whose beats are sent on the wrong lane, so that the block drops them), ``aborts`` (cell, bench cycle of the abort write counted from the start of the lanes, and the number of descriptors handed to the cell by then), ``apb_after_stream`` (host commands after the lanes start), ``order`` (``free`` where the records of different occasions of a cell may interleave), ``run_lines`` (extra lines for ``run.txt``), a ``perf`` section (settings of the throughput, scheduling and abort checks) and a ``detect`` section (the preambles that each occasion must report, for ``dv/det_check.py``). A cell with ``ring_drained`` has its report ring read by software during the run, so the model drops no record.
+A cell may add ``tones`` (antennas, frequency and amplitude in LSB of a continuous tone added to the scaled signal). A case may add ``stalls`` (cell, antennas and a range of sample indices whose beats are sent on the wrong lane, so that the block drops them), ``aborts`` (cell, bench cycle of the abort write counted from the start of the lanes, and the number of descriptors handed to the cell by then), ``apb_after_stream`` (host commands after the lanes start), ``order`` (``free`` where the records of different occasions of a cell may interleave), ``run_lines`` (extra lines for ``run.txt``), a ``perf`` section (settings of the throughput, scheduling and abort checks) and a ``detect`` section (the preambles that each occasion must report, for ``dv/det_check.py``). A cell with ``ring_drained`` has its report ring read by software during the run, so the model drops no record.
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +142,8 @@ The interface specification leaves the order of records of different occasions o
      - abort of cell 0 while the detector works on the last root of an occasion whose items were all issued: its detections are written and its summary says aborted, then the cell runs two more occasions
    * - ``abort_sweep``
      - thirteen two-repetition occasions of cell 0, each aborted 21 to 0 cycles before the capture end that the first, complete occasion shows, so that the aborts fall on both sides of the hand-off of the second repetition: every abort completes, every aborted occasion has an aborted summary, and the four occasions after the last abort complete with no overrun or expiry
+   * - ``fft_sat``
+     - an in-band tone of 3,000 LSB on antennas 0 and 2 of cell 0, one- and two-repetition occasions: ``CNT_FFT_SAT`` of each cell equal to the antenna blocks that the fixed-point model's forward transform saturates (6 and 0), every record against the model
    * - ``det_guard0``, ``det_guard2``
      - ``GUARD`` 0 and 2, long and short, UEs at zero delay and at the largest delay of a window, run by ``dv/det_check.py``: records against the fixed-point model, preambles against the case and the floating-point model
    * - ``det_sidelobe_distance``, ``det_sidelobe_strong``

@@ -146,6 +146,24 @@ def perf_run_lines(case_path, outdir, perf):
     for cell, bound in perf.get("abort", {}).items():
         lines.append(f"PERF ABORT {int(cell)} {int(bound)}")
     lines.extend(relaxed_lines(case_path, outdir, perf))
+    if perf.get("fft_sat"):
+        lines.extend(fft_sat_lines(case_path, outdir))
+    return lines
+
+
+def fft_sat_lines(case_path, outdir):
+    """PERF REG lines: CNT_FFT_SAT of each cell from the model's forward transforms."""
+    sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+    import ykp_common
+    import ykp_model
+
+    case = ykp_common.load_case(case_path)
+    streams = ykp_common.read_lanes(outdir)
+    lines = []
+    for cell in case["cells"]:
+        count = sum(ykp_model.fft_saturations(streams, cell["cell"], desc) for desc in cell["descriptors"]
+                    if ykp_common.descriptor_valid(desc))
+        lines.append(f"PERF REG {cell['cell']} {ykp_common.REG['CNT_FFT_SAT']:x} {count}")
     return lines
 
 

@@ -98,7 +98,15 @@ def cell_signal(case, cell, rng, total_samples, preroll):
         signal += noise * np.sqrt(noise_power / 2.0)
 
     scale = case["input_rms"] / np.sqrt(max(nominal.mean(), 1e-30))
-    return signal * scale
+    signal = signal * scale
+
+    # continuous tones, in LSB, on top of the scaled signal
+    index = np.arange(total_samples) - preroll
+    for tone in cell.get("tones", []):
+        wave = tone["amplitude"] * np.exp(2j * np.pi * tone["frequency_hz"] * index / common.SAMPLE_RATE)
+        for antenna in tone["antennas"]:
+            signal[antenna] += wave
+    return signal
 
 
 def quantize(signal):

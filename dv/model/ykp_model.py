@@ -79,6 +79,19 @@ def capture_occasion(streams, cell, desc):
     return spectra, exponents, peaks
 
 
+def fft_saturations(streams, cell, desc):
+    """Antenna blocks of a captured occasion whose forward transform saturates a value."""
+    timeline = capture_timeline(streams, cell, desc)
+    if timeline is None or not timeline["complete"]:
+        return 0
+    count = 0
+    for antenna, start in enumerate(timeline["markers"]):
+        real, imag, _, _ = streams[(cell, antenna)]
+        for block_real, block_imag, peak in fixed.front_end_capture(real, imag, start, desc):
+            count += int(bool(fixed.fft_block(block_real, block_imag, desc["fft_log2"], peak)["saturated"]))
+    return count
+
+
 def process_occasion(streams, cell, desc, regs, trace=None):
     """Records of one captured occasion as (rec_type, payload words) in production order."""
     captured = capture_occasion(streams, cell, desc)
