@@ -151,7 +151,7 @@ The interface specification leaves the order of records of different occasions o
    * - ``det_straddle_half``
      - a strong UE whose true peak lies half a point before a window boundary, so that two equal points fall in adjacent windows, long and short at three shifts: exactly one preamble
    * - ``det_guard_cut``, ``det_far_sidelobe``
-     - ``GUARD`` 3 with short Ncs 2 and ``GUARD`` 2 with short Ncs 1, each UE on its own shift; a UE far above threshold A on long Ncs 13 and short Ncs 2 without phantoms on the shifts around it; two UEs five shifts and 20 dB apart; delays of a whole number of points and a half, each with exactly one preamble
+     - ``GUARD`` 3 with short and long Ncs 2 and ``GUARD`` 2 with short Ncs 1 and long Ncs 1 and 2, UEs at zero delay and at one point, each on its own shift except long Ncs 1 at shift 25, where the guard is cut to 0 and the shift position lies 0.46 points before the window, so that both models and the block report shift 26 (the limit the detector specification states for windows below G + 1 points); a UE far above threshold A on long Ncs 13 and short Ncs 2 without phantoms on the shifts around it; two UEs five shifts and 20 dB apart; delays of a whole number of points and a half, each with exactly one preamble
    * - ``vl_long_one_root``
      - ``long_one_root`` built and run under Verilator
 
