@@ -17,7 +17,7 @@ Test-case files
 
 A case is a JSON object with ``seed``, ``subframes``, ``input_rms``, ``noise`` and a list ``cells``. Each cell gives ``cell``, ``skew`` (four values in beats), ring bases and sizes (``dring_base``, ``dring_log2``, ``rring_base``, ``rring_log2``), ``regs`` (``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET``, ``WEIGHT``, optionally ``IRQ_ENABLE``), ``descriptors`` and ``ues``. A descriptor gives ``start_subframe``, ``sample_offset``, ``cp_length``, ``band_offset_hz`` (or ``freq_shift``), ``ratio``, ``fft_log2``, ``repetitions``, ``ncs``, ``roots`` and ``tag``, or ``raw_words`` for a descriptor written word by word. A UE gives ``desc``, ``root_pos``, ``v``, ``delay`` (in 30.72 Msps samples), ``freq_offset_hz``, ``taps`` (pairs of delay in samples and power in dB), ``fading`` (``static`` or ``rayleigh``) and ``snr_db`` (four values). ``regs`` may also give ``GUARD``.
 
-A case may add ``stalls`` (cell, antennas and a range of sample indices whose beats are sent on the wrong lane, so that the block drops them), ``aborts`` (cell, bench cycle of the abort write counted from the start of the lanes, and the number of descriptors handed to the cell by then), ``apb_after_stream`` (host commands after the lanes start), ``order`` (``free`` where the records of different occasions of a cell may interleave), ``run_lines`` (extra lines for ``run.txt``), a ``perf`` section (settings of the throughput, scheduling and abort checks) and a ``detect`` section (the preambles that each occasion must report, for ``dv/det_check.py``). A cell with ``ring_drained`` has its report ring read by software during the run, so the model drops no record.
+A cell may add ``tones`` (antennas, frequency and amplitude in LSB of a continuous tone added to the scaled signal). A case may add ``stalls`` (cell, antennas and a range of sample indices whose beats are sent on the wrong lane, so that the block drops them), ``aborts`` (cell, bench cycle of the abort write counted from the start of the lanes, and the number of descriptors handed to the cell by then), ``apb_after_stream`` (host commands after the lanes start), ``order`` (``free`` where the records of different occasions of a cell may interleave), ``run_lines`` (extra lines for ``run.txt``), a ``perf`` section (settings of the throughput, scheduling and abort checks) and a ``detect`` section (the preambles that each occasion must report, for ``dv/det_check.py``). A cell with ``ring_drained`` has its report ring read by software during the run, so the model drops no record.
 
 .. list-table::
    :header-rows: 1
@@ -142,12 +142,16 @@ The interface specification leaves the order of records of different occasions o
      - abort of cell 0 while the detector works on the last root of an occasion whose items were all issued: its detections are written and its summary says aborted, then the cell runs two more occasions
    * - ``abort_sweep``
      - thirteen two-repetition occasions of cell 0, each aborted 21 to 0 cycles before the capture end that the first, complete occasion shows, so that the aborts fall on both sides of the hand-off of the second repetition: every abort completes, every aborted occasion has an aborted summary, and the four occasions after the last abort complete with no overrun or expiry
+   * - ``fft_sat``
+     - an in-band tone of 3,000 LSB on antennas 0 and 2 of cell 0, one- and two-repetition occasions: ``CNT_FFT_SAT`` of each cell equal to the antenna blocks that the fixed-point model's forward transform saturates (6 and 0), every record against the model
    * - ``det_guard0``, ``det_guard2``
      - ``GUARD`` 0 and 2, long and short, UEs at zero delay and at the largest delay of a window, run by ``dv/det_check.py``: records against the fixed-point model, preambles against the case and the floating-point model
    * - ``det_sidelobe_distance``, ``det_sidelobe_strong``
      - the sidelobe rule by distance: long Ncs 119 with a UE on shift 0 15 dB below a UE on shift 1, short UEs at zero delay with and without a weaker UE on the next shift, two UEs on adjacent shifts, and strong UEs at shifts 0, 4 and 8 at zero, half and largest delay without phantoms
    * - ``det_straddle_half``
      - a strong UE whose true peak lies half a point before a window boundary, so that two equal points fall in adjacent windows, long and short at three shifts: exactly one preamble
+   * - ``det_guard_cut``, ``det_far_sidelobe``
+     - ``GUARD`` 3 with short and long Ncs 2 and ``GUARD`` 2 with short Ncs 1 and long Ncs 1 and 2, UEs at zero delay and at one point, each on its own shift except long Ncs 1 at shift 25, where the guard is cut to 0 and the shift position lies 0.46 points before the window, so that both models and the block report shift 26 (the limit the detector specification states for windows below G + 1 points); a UE far above threshold A on long Ncs 13 and short Ncs 2 without phantoms on the shifts around it; two UEs five shifts and 20 dB apart; delays of a whole number of points and a half, each with exactly one preamble
    * - ``vl_long_one_root``
      - ``long_one_root`` built and run under Verilator
 
