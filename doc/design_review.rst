@@ -80,8 +80,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR-14
      - Review of DR-12: Ncs·M/NZC below G + 1 points (long Ncs 1 and 2, short Ncs 1). Long, Ncs 1, shift 5, zero delay: preamble 4 is reported; shift 0: the UE is missed.
      - low
-     - None at first: these values are outside the configuration tables but inside the descriptor's valid range. The guard is now cut to the window length (DR-26).
-     - none yet
+     - None at first: these values are outside the configuration tables but inside the descriptor's valid range. The guard is now cut to the window length (DR-26). With Ncs 1 and the guard cut to 0, a UE at zero delay is still reported on the next shift, as the detector section states.
+     - top-level test ``det_guard_cut``
    * - DR-15
      - Review of DR-12: the first statement of the consequence said that a delay beyond the window less the guard goes to the next shift. For shift 0 it falls in the untracked points and is not reported; with Ncs 0 the timing advance clamps to 0.
      - low
@@ -141,7 +141,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Changed plan: a guard larger than the window. Short Ncs 1 (1.84 points) with the reset guard of 2 reports a zero-delay UE on the previous preamble.
      - low
      - The detector cuts the guard to max(0, floor(Ncs·M/NZC) − 1) points.
-     - none yet
+     - top-level test ``det_guard_cut`` (long Ncs 1 and 2, short Ncs 2)
    * - DR-27
      - Changed plan: an abort in the cycle in which the last stream hands repetition 1 to the forward FFT. If the close event and the hand-off disagree, the half is freed under the transform or leaks.
      - medium
@@ -161,7 +161,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Changed plan: long, one root, Ncs 13, a UE 50 dB above threshold A. Its far sidelobes reach about eight windows on each side, which the neighbour comparison misses (14 preambles reported).
      - low
      - Every window is also compared with the root's strongest other window, found during the noise phase at no extra cycle cost.
-     - top-level test ``det_sidelobe_strong``
+     - top-level tests ``det_far_sidelobe``, ``det_sidelobe_strong``
    * - DR-31
      - Changed plan: the folded final stage. A pre-add of two −32,768 samples needs 17 bits, 57 operand reads per output would not fit a one-read memory, and the four contexts of a cell arrive up to 64 beats apart.
      - low
