@@ -14,3 +14,4 @@ chk/ykp_rootgen_chk.sv
 chk/ykp_rpt_chk.sv
 chk/ykp_sched_chk.sv
 chk/ykp_smem_chk.sv
+chk/ykp_top_chk.sv
