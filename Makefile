@@ -107,5 +107,7 @@ coverage:
 	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS)
 
 # formal: the SymbiYosys harnesses, work folders under build/formal
+FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves
+
 formal:
-	$(PYTHON) dv/formal.py formal/ykp_sched_deficit.sby formal/ykp_rpt_seq.sby
+	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby)

@@ -67,6 +67,10 @@ def run(harness):
             continue
         status = open(status_path).read().split()
         found = options(open(config_path).read())
+        text = open(os.path.join(workdir, "logfile.txt")).read() if os.path.exists(
+            os.path.join(workdir, "logfile.txt")) else ""
+        elapsed = re.search(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
+        took = f", {elapsed.group(1)} s" if elapsed else ""
         mode = found.get("mode", "?")
         engine = found.get("engine", "?")
         result = status[0] if status else "UNKNOWN"
@@ -74,14 +78,13 @@ def run(harness):
             ok = False
             lines.append(f"{label}: {result} ({mode}, {engine}, log {os.path.relpath(workdir, ROOT)}/logfile.txt)")
         elif mode == "prove":
-            lines.append(f"{label}: proved, unbounded ({engine})")
+            lines.append(f"{label}: proved, unbounded ({engine}{took})")
         elif mode == "cover":
-            text = open(os.path.join(workdir, "logfile.txt")).read()
             reached = len(re.findall(r"reached cover statement", text))
             depth = found.get("depth", "?")
-            lines.append(f"{label}: passed, {reached} cover statements reached within depth {depth} ({engine})")
+            lines.append(f"{label}: passed, {reached} cover statements reached within depth {depth} ({engine}{took})")
         else:
-            lines.append(f"{label}: passed to depth {found.get('depth', '?')} ({mode}, {engine})")
+            lines.append(f"{label}: passed to depth {found.get('depth', '?')} ({mode}, {engine}{took})")
     return ok, lines
 
 
