@@ -25,13 +25,35 @@ module ykp_top_chk
     input logic       axi_bready,
     input logic [0:0] axi_bid,
 
-    input logic [NumCells-1:0] aborting
+    input logic [NumCells-1:0] aborting,
+
+    input half_state_e [NumCells-1:0][NumHalves-1:0] half_state,
+    input logic                                      fe_done,
+    input cell_t                                     fe_done_cell,
+    input half_t                                     fe_done_half,
+    input logic                                      fft_done,
+    input cell_t                                     fft_done_cell,
+    input half_t                                     fft_done_half,
+    input logic        [NumCells-1:0]                job_valid,
+    input logic        [NumCells-1:0]                job_ready,
+    input slot_t       [NumCells-1:0]                job_slot,
+    input half_t       [NumCells-1:0]                job_half,
+    input logic        [NumCells-1:0]                job_rep,
+    input logic                                      record_valid,
+    input logic                                      record_ready,
+    input cell_t                                     record_cell,
+    input slot_t                                     record_slot,
+    input half_t                                     record_half,
+    input logic                                      record_rep
 );
 
   localparam int unsigned AbortBound = 4096;
   localparam int unsigned SinceW = $clog2(AbortBound) + 1;
   localparam int unsigned OpenW = 4;
   localparam logic [ApbAddrW-1:0] CtrlAddr0 = ApbAddrW'('h100);
+  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned OrderW = $clog2(OrderDepth);
+  localparam int unsigned JobW = SlotW + HalfW + 1;
 
   default clocking @(posedge clk);
   endclocking
@@ -130,6 +152,94 @@ module ykp_top_chk
     cover property (done);
   end
 
+  // forward transform jobs: every half in TRANSFORM has its job waiting in the front end, queued or
+  // running, a half with a job in the transform stays in TRANSFORM until its spectra are stored,
+  // and each cell's jobs complete and report in the order they were accepted
+  for (genvar c = 0; c < NumCells; c++) begin : g_job
+    logic accept;
+    logic complete;
+    logic report;
+    logic [JobW-1:0] accepted_job;
+    logic [OrderDepth-1:0][JobW-1:0] order_q;
+    logic [OrderW:0] accepted_q;
+    logic [OrderW:0] completed_q;
+    logic [OrderW:0] reported_q;
+    half_t oldest_open;
+    logic [JobW-1:0] oldest_unreported;
+
+    assign accept = job_valid[c] && job_ready[c];
+    assign complete = fft_done && fft_done_cell == cell_t'(c);
+    assign report = record_valid && record_ready && record_cell == cell_t'(c);
+    assign accepted_job = {job_slot[c], job_half[c], job_rep[c]};
+    assign oldest_open = order_q[completed_q[OrderW-1:0]][1+:HalfW];
+    assign oldest_unreported = order_q[reported_q[OrderW-1:0]];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        accepted_q  <= '0;
+        completed_q <= '0;
+        reported_q  <= '0;
+      end else begin
+        accepted_q  <= accepted_q + (OrderW + 1)'(accept);
+        completed_q <= completed_q + (OrderW + 1)'(complete);
+        reported_q  <= reported_q + (OrderW + 1)'(report);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (accept) order_q[accepted_q[OrderW-1:0]] <= accepted_job;
+    end
+
+    a_order_depth :
+    assert property (accepted_q - completed_q < (OrderW + 1)'(OrderDepth));
+
+    a_job_order :
+    assert property (complete |-> accepted_q != completed_q && oldest_open == fft_done_half);
+
+    a_report_order :
+    assert property (report |-> completed_q != reported_q
+        && oldest_unreported == {record_slot, record_half, record_rep});
+
+    for (genvar h = 0; h < NumHalves; h++) begin : g_half
+      logic captured;
+      logic taken;
+      logic signed [1:0] owed_q;
+      logic queued;
+
+      assign captured = fe_done && fe_done_cell == cell_t'(c) && fe_done_half == half_t'(h);
+      assign taken = accept && job_half[c] == half_t'(h);
+
+      // a capture's job waits in the front end from its done request until the transform takes
+      // it; the transform may take it in the cycle of the request, a cycle before the grant
+      always_ff @(posedge clk) begin
+        if (!rst_n) owed_q <= '0;
+        else owed_q <= owed_q + 2'(captured) - 2'(taken);
+      end
+
+      always_comb begin
+        queued = 1'b0;
+        for (int k = 0; k < OrderDepth; k++) begin
+          if (OrderW'(k) - completed_q[OrderW-1:0] < OrderW'(accepted_q - completed_q)
+              && order_q[k][1+:HalfW] == half_t'(h)) begin
+            queued = 1'b1;
+          end
+        end
+      end
+
+      a_job_of_capture :
+      assert property (taken |-> owed_q > 0 || captured || half_state[c][h] == HalfCapture);
+
+      a_one_job :
+      assert property (owed_q >= 0 || half_state[c][h] == HalfCapture);
+
+      a_transform_job :
+      assert property (half_state[c][h] == HalfTransform |-> owed_q > 0 || queued);
+
+      a_job_holds_half :
+      assert property (queued |-> half_state[c][h] inside {HalfCapture, HalfTransform});
+    end
+  end
+
 endmodule
 
 bind ykp_top ykp_top_chk u_top_chk (
@@ -154,5 +264,23 @@ bind ykp_top ykp_top_chk u_top_chk (
     .axi_bvalid(m_axi_bvalid),
     .axi_bready(m_axi_bready),
     .axi_bid(m_axi_bid),
-    .aborting(arm.cell_abort)
+    .aborting(arm.cell_abort),
+    .half_state(half.state),
+    .fe_done(half.fe_done),
+    .fe_done_cell(half.fe_done_cell),
+    .fe_done_half(half.fe_done_half),
+    .fft_done(half.fft_done),
+    .fft_done_cell(half.fft_done_cell),
+    .fft_done_half(half.fft_done_half),
+    .job_valid(fft_job.valid),
+    .job_ready(fft_job.ready),
+    .job_slot({fft_job.job[1].slot, fft_job.job[0].slot}),
+    .job_half({fft_job.job[1].half, fft_job.job[0].half}),
+    .job_rep({fft_job.job[1].rep, fft_job.job[0].rep}),
+    .record_valid(fft_done.valid),
+    .record_ready(fft_done.ready),
+    .record_cell(fft_done.done.cell_id),
+    .record_slot(fft_done.done.slot),
+    .record_half(fft_done.done.half),
+    .record_rep(fft_done.done.rep)
 );
