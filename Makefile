@@ -83,9 +83,10 @@ accuracy:
 
 # mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
+MUTANT_JOBS ?= $(shell expr $$(nproc) / 2)
 
 mutants:
-	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 # synth: full-size synthesis and timing estimate at the slow corner
 synth:

@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from a fixed seed, half from control units and half from datapath units, and each
 drawn line gets the first operator of a fixed list that applies to it. Rows already in the table are kept;
-a later draw only adds rows for units that have none yet.
+a later draw only adds rows: first for units that have none yet, then, while the table holds fewer than 30
+rows, one at a time for the unit of the short class that has the fewest rows, from a draw of its own.
 """
 import re
 import subprocess
@@ -112,18 +113,19 @@ def mutate(text):
     return None, None
 
 
-def main():
-    rows = []
-    if TABLE.exists():
-        rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
-    have_units = {r[1] for r in rows}
-    wanted = set(sys.argv[1:]) or {u[0] for u in UNITS}
-    units = [u for u in UNITS if u[0] in wanted and u[0] not in have_units and unit_lines(u[1])]
-    if not units:
-        print("no unit without rows")
-        return 0
-    per_class = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
+def new_row(rows, name, klass, location):
+    path, number = location.rsplit(":", 1)
+    text = (ROOT / path).read_text().splitlines()[int(number) - 1]
+    op, new = mutate(text)
     next_id = max((int(r[0][1:]) for r in rows), default=0) + 1
+    return [f"M{next_id:02d}", name, klass, path, number, op, text.strip(), new.strip(), test_for(path)]
+
+
+def draw_new_units(rows, wanted):
+    """Rows for units that have none, shared out as in the first draw."""
+    have_units = {r[1] for r in rows}
+    units = [u for u in UNITS if u[0] in wanted and u[0] not in have_units and unit_lines(u[1])]
+    per_class = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
     for klass in ("control", "data"):
         members = [u for u in UNITS if u[2] == klass]
         drawable = [u for u in members if u in units]
@@ -136,14 +138,46 @@ def main():
                 continue
             count = share + (1 if index < extra else 0)
             for location in shuf_seeded(unit_lines(prefixes), count, name):
-                path, number = location.rsplit(":", 1)
-                text = (ROOT / path).read_text().splitlines()[int(number) - 1]
-                op, new = mutate(text)
-                rows.append([f"M{next_id:02d}", name, klass, path, number, op, text.strip(), new.strip(), test_for(path)])
-                next_id += 1
+                rows.append(new_row(rows, name, klass, location))
+
+
+def refill(rows, wanted):
+    """Rows that bring the table back to TOTAL, each from the short class and its unit with fewest rows."""
+    per_class = {"control": TOTAL // 2, "data": TOTAL - TOTAL // 2}
+    while len(rows) < TOTAL:
+        counts = {k: sum(1 for r in rows if r[2] == k) for k in per_class}
+        short = [k for k in per_class if counts[k] < per_class[k]] or list(per_class)
+        klass = min(short, key=lambda k: counts[k] - per_class[k])
+        members = [u for u in UNITS if u[2] == klass and u[0] in wanted and unit_lines(u[1])]
+        if not members:
+            return
+        name, prefixes, _ = min(members, key=lambda u: sum(1 for r in rows if r[1] == u[0]))
+        taken = {(r[3], r[6]) for r in rows}
+        lines = unit_lines(prefixes)
+        for location in shuf_seeded(lines, len(lines), f"{name}-refill"):
+            path, number = location.rsplit(":", 1)
+            text = (ROOT / path).read_text().splitlines()[int(number) - 1].strip()
+            if (path, text) not in taken:
+                rows.append(new_row(rows, name, klass, location))
+                break
+        else:
+            return
+
+
+def main():
+    rows = []
+    if TABLE.exists():
+        rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
+    before = len(rows)
+    wanted = set(sys.argv[1:]) or {u[0] for u in UNITS}
+    draw_new_units(rows, wanted)
+    refill(rows, wanted)
+    if len(rows) == before:
+        print(f"no row added, {len(rows)} rows")
+        return 0
     header = "id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest"
     TABLE.write_text(header + "\n" + "\n".join("\t".join(r) for r in rows) + "\n")
-    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+    print(f"{len(rows) - before} rows added, {len(rows)} rows in {TABLE.relative_to(ROOT)}")
     return 0
 
 

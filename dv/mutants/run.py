@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Run the mutant table: apply each row's fault to a copy of the project and run the row's test.
 
-python3 dv/mutants/run.py [UNIT ...]
+python3 dv/mutants/run.py [--jobs N] [UNIT ...]
 
 Only rows of the units named run (all units without names). A row is killed when its test fails in the
 simulator or its cycle watchdog fires. A mutant that does not build, a line whose old text is gone, a
@@ -99,14 +99,18 @@ def run_row(row):
 
 
 def main():
-    units = set(sys.argv[1:])
+    args = sys.argv[1:]
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    if args[:1] == ["--jobs"]:
+        workers = max(1, int(args[1]))
+        args = args[2:]
+    units = set(args)
     selected = [row for row in rows() if not units or row["unit"] in units]
     if not selected:
         print("no mutant rows selected")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
     outcomes = []
-    workers = max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         # every test must pass on the unchanged design first, or no kill means anything
         broken = [(test, outcome) for test, outcome in pool.map(baseline, sorted({r["test"] for r in selected}))
