@@ -51,6 +51,8 @@ REG = {
     "CNT_RPT_ERROR": 0x60,
     "CNT_STREAM_ERROR": 0x64,
     "CNT_EXPIRED": 0x68,
+    "GUARD": 0x6C,
+    "CNT_FFT_SAT": 0x70,
 }
 REG_RESET = {
     "THRESH_A": 0x0A00,
@@ -59,6 +61,7 @@ REG_RESET = {
     "PRE_THRESH": 0x0200,
     "BUDGET": 80000,
     "WEIGHT": 1,
+    "GUARD": 2,
 }
 ID_VALUE = 0x594B5001
 
@@ -254,8 +257,18 @@ def read_lanes(directory):
         marker = (tuser >> 3) & 1
         for key_antenna in sorted(set(antenna.tolist())):
             pick = (antenna == key_antenna) & (cell == lane // 2)
-            streams[(lane // 2, int(key_antenna))] = (real[pick], imag[pick], marker[pick].astype(bool), 0)
+            # beats on the wrong lane are dropped; the rest keep their lane position as a time stamp
+            streams[(lane // 2, int(key_antenna))] = (real[pick], imag[pick], marker[pick].astype(bool),
+                                                      np.flatnonzero(pick))
     return streams
+
+
+def beat_positions(streams, cell, antenna):
+    """Lane position of every beat of a stream; a lane carries its two antennas beat by beat."""
+    stamp = streams[(cell, antenna)][3]
+    if isinstance(stamp, np.ndarray):
+        return stamp
+    return 2 * np.arange(streams[(cell, antenna)][0].size, dtype=np.int64) + antenna % 2
 
 
 def marker_positions(streams, cell, antenna):
@@ -274,3 +287,21 @@ def capture_start(streams, cell, antenna, desc):
 def stream_complex(streams, cell, antenna):
     real, imag, _, _ = streams[(cell, antenna)]
     return real.astype(np.float64) + 1j * imag.astype(np.float64)
+
+
+def correlation_response(x, nzc, m):
+    """Relative power R(x) of the interpolated correlation x points from its true peak."""
+    x = np.asarray(x, dtype=np.float64)
+    numerator = np.sin(np.pi * nzc * x / m)
+    denominator = nzc * np.sin(np.pi * x / m)
+    at_peak = np.abs(denominator) < 1e-12
+    ratio = numerator / np.where(at_peak, 1.0, denominator)
+    return np.where(at_peak, 1.0, ratio * ratio)
+
+
+def sidelobe_envelope(nzc, m):
+    """L(d) for d = 0 to M/2: the largest response at distance d over the response at the peak point."""
+    offset = -0.5 + np.arange(65) / 64.0
+    distance = np.arange(m // 2 + 1)[:, None]
+    return np.max(correlation_response(distance - offset, nzc, m) / correlation_response(offset, nzc, m), axis=1)
+

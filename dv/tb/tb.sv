@@ -30,7 +30,7 @@ module tb;
   localparam logic [11:0] RegCntDropped = 12'h54;
   localparam logic [11:0] RegCntDescError = 12'h5C;
   localparam logic [11:0] RegCntStreamError = 12'h64;
-  localparam logic [11:0] RegLastCell = 12'h68;
+  localparam logic [11:0] RegLastCell = 12'h70;
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegLaneErrors = 12'h010;
   localparam logic [31:0] IdValue = 32'h594B_5001;
@@ -588,12 +588,22 @@ module tb;
       end else if (keyword == "LATENCY_BOUND") begin
         fields = $sscanf(text, "LATENCY_BOUND %d", value) == 1;
         scoreboard.latency_bound = value;
+      end else if (keyword == "ORDER") begin
+        fields = $sscanf(text, "ORDER %s", keyword) == 1 && keyword == "FREE";
+        scoreboard.free_order = 1;
       end else if (keyword == "LASTBEAT") begin
         fields = $sscanf(text, "LASTBEAT %d %d %d", cell_id, subframe, beat) == 3;
         if (fields) scoreboard.add_last_beat(cell_id, subframe, beat);
       end else if (keyword == "RERR") begin
         fields = $sscanf(text, "RERR %h %h", address, resp) == 2;
         if (fields) u_mem.add_read_error(address, resp);
+      end else if (keyword == "WERRN") begin
+        int unsigned burst;
+        fields = $sscanf(text, "WERRN %d %d %h", cell_id, burst, resp) == 3;
+        if (fields) u_mem.add_write_error_burst(cell_id, burst, resp);
+      end else if (keyword == "WRITES_OUTSTANDING") begin
+        fields = $sscanf(text, "WRITES_OUTSTANDING %d", value) == 1;
+        scoreboard.writes_allowed = value;
       end else if (keyword == "WERR") begin
         fields = $sscanf(text, "WERR %h %h", address, resp) == 2;
         if (fields) u_mem.add_write_error(address, resp);
@@ -956,6 +966,8 @@ module tb;
       add_reg({p, "CNT_RPT_ERROR"}, b + 12'h60, AccClear, 0, 32'h0);
       add_reg({p, "CNT_STREAM_ERROR"}, b + 12'h64, AccClear, 0, 32'h0);
       add_reg({p, "CNT_EXPIRED"}, b + 12'h68, AccClear, 0, 32'h0);
+      add_reg({p, "GUARD"}, b + 12'h6C, AccRw, 2, 32'h0000_0003);
+      add_reg({p, "CNT_FFT_SAT"}, b + 12'h70, AccClear, 0, 32'h0);
     end
   endfunction
 
@@ -1341,7 +1353,8 @@ module tb;
 
     for (int c = 0; c < NumCells; c++) begin
       reg_expect(CellBase[c] + RegDringCons, descs[c].size(), 32'hFFFF_FFFF, "all consumed");
-      reg_expect(CellBase[c] + RegRringWr, descs[c].size(), 32'hFFFF_FFFF, "all written");
+      reg_expect(CellBase[c] + RegRringWr, descs[c].size() - (axi_errors && c == 1 ? 1 : 0),
+                 32'hFFFF_FFFF, "all written but the lost one");
       reg_expect(CellBase[c] + RegCntDescError, descs[c].size(), 32'hFFFF_FFFF, "CNT_DESC_ERROR");
       reg_expect(CellBase[c] + RegIrqStatus, axi_errors ? (c == 0 ? 32'h07 : 32'h0B) : 32'h03,
                  32'hFFFF_FFFF, "record and descriptor error");
@@ -1522,6 +1535,9 @@ module tb;
       "ring_full": u_errors.test_ring(0);
       "queue_full": u_errors.test_ring(1);
       "err_reset": u_errors.test_reset();
+      "abort_queued": u_errors.test_abort_queued();
+      "abort_late": u_errors.test_abort_late();
+      "abort_sweep": u_errors.test_abort_sweep();
       "err_desc", "err_axi", "err_lanes", "err_stall", "err_sparse", "err_overlap":
       u_errors.test_case_checked(test_name);
       "overrun": u_overrun.test_overrun();
