@@ -8,7 +8,7 @@ Clock and reset
 
 The block has one clock, ``clk``, at 80 MHz, and one synchronous active-low reset, ``rst_n``. The same signal is ARESETn of the AXI4 and AXI4-Stream interfaces and PRESETn of APB4, so the memory, the interconnect, the radio interface and the host are reset with the block and no transfer survives a reset on either side.
 
-While ``rst_n`` is low, every register, counter, queue and index returns to its reset value, all work in flight is dropped, ``s_lane*_tready`` and ``s_apb_pready`` are low, every AXI valid and ready output is low and ``irq`` is low. In the first cycle after ``rst_n`` rises, an APB access and a lane beat are accepted normally. A per-cell abort, described below, acts like a reset confined to one cell.
+While ``rst_n`` is low, every register, counter, queue and index returns to its reset value, all work in flight is dropped, ``s_lane*_tready`` and ``s_apb_pready`` are low, every AXI valid and ready output is low and ``irq`` is low. In the first cycle after ``rst_n`` rises, an APB access and a lane beat are accepted normally. Every AXI valid and ready output is also low in that first cycle, because these outputs are registered from reset. A per-cell abort, described below, acts like a reset confined to one cell.
 
 Ports
 -----

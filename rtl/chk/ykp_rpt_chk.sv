@@ -67,6 +67,9 @@ module ykp_rpt_chk
   assert property (@(posedge clk)
       !rst_n |-> !axi_awvalid && !axi_wvalid && !axi_bready && !host_ready);
 
+  ap_reset_first_cycle :
+  assert property (@(posedge clk) !rst_n |=> !axi_awvalid && !axi_wvalid && !axi_bready);
+
   // host handshake
   ap_host_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
