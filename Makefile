@@ -159,7 +159,7 @@ coverage:
 	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS)
 
 # formal: the SymbiYosys harnesses, work folders under build/formal
-FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves
+FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves ykp_host_abort ykp_fft_feed_shift
 
 formal:
 	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby)

@@ -202,7 +202,29 @@ The capture window and the budget expiry are estimated from the antenna-0 marker
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal.py`` on the two SymbiYosys harnesses of ``formal/`` (their properties are given in the scheduler document). Each harness runs from ``formal/`` with its work folders at ``build/formal/NAME_TASK``. The script prints each task's result with its depth, or ``proved`` for the unbounded proof, and fails unless every task passed.
+``make formal`` runs ``dv/formal.py`` on the five SymbiYosys harnesses of ``formal/``. The properties of ``ykp_sched_deficit`` and ``ykp_rpt_seq`` are given in the scheduler document, and those of the other three below. Each harness runs from ``formal/`` with its work folders at ``build/formal/NAME_TASK``. The script prints each task's result with its depth, or ``proved`` for an unbounded proof, and its run time. It fails unless every task passed, so an undecided proof fails the target.
+
+The units around each harness are free inputs, constrained only by what the specification promises of them. A signal that a harness cuts (replaces by a free input) can only add behaviour, so a proof with the cut also holds without it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - harness
+     - environment
+     - property
+   * - ``ykp_smem_halves.sby``
+     - the sample memory alone, with every half request, capture write and port access free, at most one front-end request per cycle, and the macros' read data cut
+     - every half follows the request table of the sample memory section exactly (legal requests move it, all others leave it unchanged, and a take and a release of one correlated half leave it in CAPTURE), each macro is enabled and written exactly by the access of its half's owner with that owner's address and data, and each port returns the data of a performed read two cycles later and zero otherwise
+   * - ``ykp_host_abort.sby``
+     - the host with both cells, a free register bus following the APB protocol, a memory that answers only reads it was asked for with bursts of 18 beats, slot releases only of armed slots and only in the cycle after a detector record of the cell, detector records and newly owed transforms only while the cell holds an armed slot, and ``wr_pending`` high exactly while a record taken by the report writer is unanswered. The ring compare of the fetch decision, the lateness test and the descriptor checks are cut, so any descriptor may be pending, late or invalid
+     - once the last of the abort write, the cell's last read beat or record answer, its last slot release, its last error record taken and its last owed transform lies 16 cycles back, the abort has completed unless the cell still waits for one of these. At abort done no read, record, armed slot, error record or owed transform of the cell remains and every slot is free. No descriptor read of the cell starts from the cycle after the abort write until ``CTRL.ENABLE`` is written again, no record of the cell arrives between abort done and that write, and a cell has at most one read outstanding
+
+   * - ``ykp_fft_feed_shift.sby``
+     - the forward FFT with free jobs, half states, read data and result handshake, and the core's outputs cut
+     - in every cycle in which the core takes the first sample of a block, the block's shift register equals the value it would hold if it were loaded in every cycle without a context push. This is the equivalence argument for mutant M17 (``dv/mutants/waivers.txt``)
+
+``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 4,096 cycles of the later of the abort write and the cell's last AXI response, and it must not wait past that bound with no read or write of the cell outstanding. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM, and each cell's jobs complete and report in the order the transform accepted them.
 
 Results
 -------
