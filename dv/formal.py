@@ -80,7 +80,7 @@ def run(harness):
         elif mode == "prove":
             lines.append(f"{label}: proved, unbounded ({engine}{took})")
         elif mode == "cover":
-            reached = len(re.findall(r"reached cover statement", text))
+            reached = len(set(re.findall(r"Reached cover statement in step \d+ at \S+ (\S+)", text)))
             depth = found.get("depth", "?")
             lines.append(f"{label}: passed, {reached} cover statements reached within depth {depth} ({engine}{took})")
         else:
