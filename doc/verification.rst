@@ -224,7 +224,7 @@ The units around each harness are free inputs, constrained only by what the spec
      - the forward FFT with free jobs, half states, read data and result handshake, and the core's outputs cut
      - in every cycle in which the core takes the first sample of a block, the block's shift register equals the value it would hold if it were loaded in every cycle without a context push. This is the equivalence argument for mutant M17 (``dv/mutants/waivers.txt``)
 
-``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 4,096 cycles of the later of the abort write and the cell's last AXI response, and it must not wait past that bound with no read or write of the cell outstanding. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM, and each cell's jobs complete and report in the order the transform accepted them.
+``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 4,096 cycles of the latest of the abort write, the cell's last AXI response and the end of its last forward transform. It must not wait past that bound unless a read or write of the cell is outstanding or a transform job of the cell is still waiting or running. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM, and each cell's jobs complete and report in the order the transform accepted them.
 
 Results
 -------

@@ -76,6 +76,10 @@ module ykp_top_chk
 
   assign ctrl_access = apb_psel && apb_penable && apb_pwrite && apb_pstrb;
 
+  // transforms of each cell: one ending, and any job waiting in the front end or the transform
+  logic [NumCells-1:0] transform_end;
+  logic [NumCells-1:0] transform_open;
+
   // abort of each cell against its traffic on the memory side
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     logic abort_write;
@@ -120,7 +124,7 @@ module ykp_top_chk
             - OpenW'(axi_rvalid && axi_rready && axi_rid == 1'(c) && axi_rlast);
         writes_q <= writes_q + OpenW'(axi_awvalid && axi_awready && axi_awid == 1'(c))
             - OpenW'(axi_bvalid && axi_bready && axi_bid == 1'(c));
-        if (abort_write || response) since_q <= '0;
+        if (abort_write || response || transform_end[c]) since_q <= '0;
         else if (since_q != SinceW'(AbortBound)) since_q <= since_q + SinceW'(1);
         if (abort_write) stale_q <= 1'b1;
         else if (enable_write) stale_q <= 1'b0;
@@ -131,12 +135,14 @@ module ykp_top_chk
       end
     end
 
-    // abort done within the bound of the later of the abort write and the last response
+    // abort done within the bound of the latest of the abort write, the last response and the
+    // end of the last transform
     a_abort_bound :
     assert property (done |-> since_q < SinceW'(AbortBound));
 
     a_abort_progress :
-    assert property (aborting[c] && since_q == SinceW'(AbortBound) |-> ar_open || aw_open);
+    assert property (aborting[c] && since_q == SinceW'(AbortBound)
+        |-> ar_open || aw_open || transform_open[c]);
 
     // no access for the old work after abort done
     a_abort_idle :
@@ -167,7 +173,11 @@ module ykp_top_chk
     half_t oldest_open;
     logic [JobW-1:0] oldest_unreported;
 
+    logic [NumHalves-1:0] waiting;
+
     assign accept = job_valid[c] && job_ready[c];
+    assign transform_end[c] = complete;
+    assign transform_open[c] = accepted_q != completed_q || waiting != '0;
     assign complete = fft_done && fft_done_cell == cell_t'(c);
     assign report = record_valid && record_ready && record_cell == cell_t'(c);
     assign accepted_job = {job_slot[c], job_half[c], job_rep[c]};
@@ -208,6 +218,7 @@ module ykp_top_chk
 
       assign captured = fe_done && fe_done_cell == cell_t'(c) && fe_done_half == half_t'(h);
       assign taken = accept && job_half[c] == half_t'(h);
+      assign waiting[h] = owed_q > 0;
 
       // a capture's job waits in the front end from its done request until the transform takes
       // it; the transform may take it in the cycle of the request, a cycle before the grant
