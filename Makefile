@@ -83,9 +83,10 @@ accuracy:
 
 # mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
+MUTANT_JOBS ?= $(shell expr $$(nproc) / 2)
 
 mutants:
-	$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 # synth: synthesis and timing estimate at the slow corner, of the whole block or of one unit (TOP=ykp_fe)
 TOP ?= ykp_top
@@ -158,5 +159,7 @@ coverage:
 	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS)
 
 # formal: the SymbiYosys harnesses, work folders under build/formal
+FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves ykp_host_abort ykp_fft_feed_shift
+
 formal:
-	$(PYTHON) dv/formal.py formal/ykp_sched_deficit.sby formal/ykp_rpt_seq.sby
+	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby)
