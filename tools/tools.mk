@@ -80,9 +80,10 @@ equivalence_run = rm -rf $(5) && mkdir -p $(5)/in && \
 	case $$code in 0) echo equivalent;; 1) echo "not equivalent (exit 1)";; 2) echo "no answer (exit 2)";; \
 	*) echo "not run (exit $$code)";; esac > $(6); }
 # gate_sim: sources, netlist, top, seed, extra words; the netlist with the kit's cell and SRAM models and
-# without specify blocks, every register starting unknown
+# without specify blocks, every register starting unknown unless random_start is among the extra words
 IHP_CELL_MODELS := $(IHP_LIB)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(IHP_LIB)/sg13g2_stdcell/verilog/sg13g2_udp.v \
                    $(wildcard $(IHP_LIB)/sg13g2_sram/verilog/RM_IHPSG13_*.v)
+random_start = --two-state=random:$(1) --two-state-module ykp_top
 gate_sim = $(SIMULATOR) sim $(1) $(2) $(foreach m,$(IHP_CELL_MODELS),-v $(m)) --top $(3) --seed $(4) -nospecify $(5)
 
 comma := ,
