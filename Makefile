@@ -8,7 +8,7 @@ BUILD := build
 PYTHON ?= python3
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr gate-level mutants accuracy coverage formal clean
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-units pnr-block gate-level mutants accuracy coverage formal clean
 
 all: lint test elab
 
@@ -97,7 +97,7 @@ synth:
 # pnr: each unit synthesized, placed and routed at the slow and fast corners and its routed netlist
 # proved equal to its RTL, one unit at a time; then the synthesized block through one top-level test and
 # a reset from unknown state; outside CI
-PNR_UNITS ?= ykp_host ykp_sched ykp_smem ykp_rootgen ykp_det ykp_rpt ykp_fft ykp_corr ykp_fe
+PNR_UNITS ?= ykp_fe ykp_corr ykp_fft ykp_det ykp_smem ykp_rpt ykp_host ykp_sched ykp_rootgen
 PNR_CORES ?= 4
 PNR := $(abspath $(BUILD)/pnr)
 
@@ -105,10 +105,16 @@ pnr:
 	@$(layout_tools_check) || { echo "synthesis, layout or equivalence tool missing"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow scripts"; exit 1; }
 	@rm -f $(PNR_UNITS:%=$(PNR)/%/done)
-	-@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=$(PNR)/%/done)
-	-@$(MAKE) --no-print-directory synth TOP=ykp_top SYNTH_THREADS=$(PNR_CORES)
-	-@$(MAKE) --no-print-directory gate-level
+	-@$(MAKE) --no-print-directory -k -j2 pnr-units pnr-block
 	$(PYTHON) pnr/check.py $(PNR) $(PNR_UNITS)
+
+# the layouts run one at a time, beside the block's synthesis and gate-level simulation
+pnr-units:
+	-@$(MAKE) --no-print-directory -k -j1 $(PNR_UNITS:%=$(PNR)/%/done)
+
+pnr-block:
+	-@$(MAKE) --no-print-directory -j1 synth TOP=ykp_top SYNTH_THREADS=$(PNR_CORES)
+	-@$(MAKE) --no-print-directory -j1 gate-level
 
 $(PNR)/%/done: SYNTH_THREADS = $(PNR_CORES)
 $(PNR)/%/done:
@@ -125,8 +131,8 @@ $(PNR)/%/done:
 		$(PNR)/$*/synth/stages,$(PNR)/$*/equivalence,$(PNR)/$*/equivalence.txt)
 	@touch $@
 
-# gate-level: the synthesized block (make synth) through one top-level test, and out of reset from
-# unknown state with every handshake and interrupt output known
+# gate-level: the synthesized block (make synth) through one top-level test from a random start, as
+# in the RTL tests, and out of reset from unknown state with every handshake and interrupt output known
 GATE := $(PNR)/gate_level
 GATE_TEST ?= short_one_root
 GATE_NETLIST := $(BUILD)/synth/ykp_top/ykp_top.v
@@ -136,7 +142,7 @@ gate-level:
 	@test -f $(GATE_NETLIST) || { echo "no netlist of the block, run make synth"; exit 1; }
 	@echo "gate-level $(GATE_TEST) (log $(GATE)/gate_level_test.log)"
 	@if $(PYTHON) dv/run_case.py $(GATE_TEST) --seed $(SEED) --tag _gate --sim-cmd \
-		"$(call gate_sim,-F dv/gate/gate_files.f,$(GATE_NETLIST),tb,$(SEED),)" > $(GATE)/gate_level_test.log 2>&1; \
+		"$(call gate_sim,-F dv/gate/gate_files.f,$(GATE_NETLIST),tb,$(SEED),$(call random_start,$(SEED)))" > $(GATE)/gate_level_test.log 2>&1; \
 		then echo pass; else echo fail; fi > $(GATE)/gate_level_test.txt
 	@echo "gate-level reset from unknown state (log $(GATE)/reset_from_x.log)"
 	@if $(call gate_sim,dv/gate/ykp_gate_reset_tb.sv,$(GATE_NETLIST),ykp_gate_reset_tb,$(SEED),) \
