@@ -18,6 +18,11 @@ module ykp_gate_perf_mon (
   longint unsigned expired_tokens[Cells];
   int unsigned reads_out[Cells];
   int unsigned writes_out[Cells];
+  longint unsigned cycle;
+  longint unsigned all_issued[Cells];
+  longint unsigned all_issued_cycle[Cells];
+  longint unsigned cap_done_count[Cells];
+  longint unsigned cap_done_last[Cells];
 
   function automatic bit add_config(string text);
     $error("gate level: performance checks need the RTL (%s)", text);
