@@ -8,7 +8,7 @@ BUILD := build
 PYTHON ?= python3
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-units pnr-block gate-level mutants accuracy coverage formal clean
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-block pnr-layout gate-level mutants accuracy coverage formal clean
 
 all: lint test elab
 
@@ -95,8 +95,8 @@ synth:
 	$(call synth_run,$(TOP),$(RTL_LIST),syn/ykp.sdc,$(BUILD)/synth/$(TOP))
 
 # pnr: each unit synthesized, placed and routed at the slow and fast corners and its routed netlist
-# proved equal to its RTL, one unit at a time; then the synthesized block through one top-level test and
-# a reset from unknown state; outside CI
+# proved equal to its RTL; beside them the synthesized block through one top-level test and a reset
+# from unknown state; outside CI
 PNR_UNITS ?= ykp_fe ykp_corr ykp_fft ykp_det ykp_smem ykp_rpt ykp_host ykp_sched ykp_rootgen
 PNR_CORES ?= 4
 PNR := $(abspath $(BUILD)/pnr)
@@ -104,31 +104,37 @@ PNR := $(abspath $(BUILD)/pnr)
 pnr:
 	@$(layout_tools_check) || { echo "synthesis, layout or equivalence tool missing"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow scripts"; exit 1; }
-	@rm -f $(PNR_UNITS:%=$(PNR)/%/done)
-	-@$(MAKE) --no-print-directory -k -j2 pnr-units pnr-block
+	@rm -f $(PNR_UNITS:%=$(PNR)/%/layout.done) $(PNR_UNITS:%=$(PNR)/%/done)
+	-@$(MAKE) --no-print-directory -k -j$(words x $(PNR_UNITS)) $(PNR_UNITS:%=$(PNR)/%/done) pnr-block
 	$(PYTHON) pnr/check.py $(PNR) $(PNR_UNITS)
-
-# the layouts run one at a time, beside the block's synthesis and gate-level simulation
-pnr-units:
-	-@$(MAKE) --no-print-directory -k -j1 $(PNR_UNITS:%=$(PNR)/%/done)
 
 pnr-block:
 	-@$(MAKE) --no-print-directory -j1 synth TOP=ykp_top SYNTH_THREADS=$(PNR_CORES)
 	-@$(MAKE) --no-print-directory -j1 gate-level
 
-$(PNR)/%/done: SYNTH_THREADS = $(PNR_CORES)
-$(PNR)/%/done:
-	@rm -rf $(PNR)/$* && mkdir -p $(PNR)/$*/synth $(call pnr_results,$*,$(PNR)/$*)
-	@echo "synthesis of $*"
-	@$(call synth_unit,$*,$(RTL_LIST),syn/ykp.sdc,$(PNR)/$*/synth) > $(PNR)/$*/synth.txt
-	@cp $(PNR)/$*/synth/$*.v $(call pnr_results,$*,$(PNR)/$*)/1_2_yosys.v
-	@cp syn/ykp.sdc $(call pnr_results,$*,$(PNR)/$*)/1_2_yosys.sdc
-	@echo "layout of $* (log $(PNR)/$*/flow.log)"
-	@start=$$(date +%s); $(call pnr_flow,$*,$(PNR)/$*,$(PNR_CORES)) > $(PNR)/$*/flow.log 2>&1; \
-		echo "exit $$? seconds $$(( $$(date +%s) - start ))" > $(PNR)/$*/flow.txt
+# Synthesis and layout of one unit hold a lock, so that one layout runs at a time, while the
+# equivalence checks of finished units run beside them.
+$(PNR)/%/layout.done: SYNTH_THREADS = $(PNR_CORES)
+$(PNR)/%/layout.done:
+	@mkdir -p $(PNR)
+	@flock $(PNR)/layout.lock $(MAKE) --no-print-directory -j1 pnr-layout UNIT=$*
+	@touch $@
+
+pnr-layout:
+	@rm -rf $(PNR)/$(UNIT) && mkdir -p $(PNR)/$(UNIT)/synth $(call pnr_results,$(UNIT),$(PNR)/$(UNIT))
+	@echo "synthesis of $(UNIT)"
+	@$(call synth_unit,$(UNIT),$(RTL_LIST),syn/ykp.sdc,$(PNR)/$(UNIT)/synth) > $(PNR)/$(UNIT)/synth.txt
+	@cp $(PNR)/$(UNIT)/synth/$(UNIT).v $(call pnr_results,$(UNIT),$(PNR)/$(UNIT))/1_2_yosys.v
+	@cp syn/ykp.sdc $(call pnr_results,$(UNIT),$(PNR)/$(UNIT))/1_2_yosys.sdc
+	@echo "layout of $(UNIT) (log $(PNR)/$(UNIT)/flow.log)"
+	@start=$$(date +%s); $(call pnr_flow,$(UNIT),$(PNR)/$(UNIT),$(PNR_CORES)) > $(PNR)/$(UNIT)/flow.log 2>&1; \
+		echo "exit $$? seconds $$(( $$(date +%s) - start ))" > $(PNR)/$(UNIT)/flow.txt
+
+$(PNR)/%/done: $(PNR)/%/layout.done
 	@echo "equivalence of $*"
 	@$(call equivalence_run,$*,$(abspath $(RTL_LIST)),$(call pnr_results,$*,$(PNR)/$*)/6_final.v,\
 		$(PNR)/$*/synth/stages,$(PNR)/$*/equivalence,$(PNR)/$*/equivalence.txt)
+	@echo "equivalence of $* $$(cat $(PNR)/$*/equivalence.txt)"
 	@touch $@
 
 # gate-level: the synthesized block (make synth) through one top-level test from a random start, as
