@@ -1,4 +1,4 @@
-# layout of one unit, or of the whole block, from its synthesized netlist; the caller sets UNIT and NETLIST
+# layout of one unit from its synthesized netlist, both named by the caller (UNIT, NETLIST)
 PROJECT_DIR := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM = ihp-sg13g2

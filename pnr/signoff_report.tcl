@@ -1,4 +1,4 @@
-# worst slack per corner, routing state and router DRC count, one "key value" pair a line
+# worst slack per corner, routing state, router DRC count, cells and area, one "key value" pair a line
 set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
 set signoff [open $signoff_file w]
 
