@@ -31,7 +31,7 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PROJECT_DIR)/pnr/pdn.tcl
 
 # repair
-export HOLD_SLACK_MARGIN = 0.2
+export HOLD_SLACK_MARGIN = 0.25
 export TNS_END_PERCENT = 100
 
 # per-corner timing and routing state after the final report
