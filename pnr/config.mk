@@ -1,4 +1,4 @@
-# layout of one unit, or of the whole block, from its synthesized netlist; the caller sets UNIT and NETLIST
+# layout of one unit from its synthesized netlist, both named by the caller (UNIT, NETLIST)
 PROJECT_DIR := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM = ihp-sg13g2
@@ -31,7 +31,7 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PROJECT_DIR)/pnr/pdn.tcl
 
 # repair
-export HOLD_SLACK_MARGIN = 0.2
+export HOLD_SLACK_MARGIN = 0.25
 export TNS_END_PERCENT = 100
 
 # per-corner timing and routing state after the final report
