@@ -26,10 +26,11 @@ COVER_FILE = os.path.join("dv", "tb", "ykp_tb_cover.sv")
 WAIVER_FILE = os.path.join("dv", "coverage_waivers.txt")
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 TOP_BUILD = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-             "--x-initial", "unique", "--x-assign", "unique"] + COVER_FLAGS
+             "--x-initial", "unique", "--x-assign", "unique", "--output-split-cfuncs", "3000"] + COVER_FLAGS
 # The testbench's main thread becomes one C++ coroutine of some 200,000 lines, which takes over ten
 # minutes to compile at -Os. Files over 4 MB are compiled at -O0, and without the precompiled header
-# because its options must match those of the file.
+# because its options must match those of the file. The design's register updates are split into
+# functions of at most 3,000 statements, because one function of 15,000 lines took over half an hour.
 LARGE_MK = """LARGE_OBJS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -size +4M))
 $(LARGE_OBJS): OPT_FAST := -O0
 $(LARGE_OBJS): VK_PCH_I_FAST := -include $(VM_PREFIX)__pch.h
