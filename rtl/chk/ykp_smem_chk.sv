@@ -97,8 +97,10 @@ module ykp_smem_chk
         endcase
       end
 
+      // the antecedent names rst_n because Verilator applies the default disable only at the end of an
+      // attempt, so an attempt that starts in reset would otherwise fail in the first cycle after it
       a_half_next :
-      assert property (1'b1 |=> state[c][h] == $past(next));
+      assert property (rst_n |=> state[c][h] == $past(next));
 
       for (genvar b = 0; b < NumBanks; b++) begin : g_bank
         logic owner_access;
