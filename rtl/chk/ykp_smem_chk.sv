@@ -97,10 +97,18 @@ module ykp_smem_chk
         endcase
       end
 
-      // the antecedent names rst_n because Verilator applies the default disable only at the end of an
-      // attempt, so an attempt that starts in reset would otherwise fail in the first cycle after it
+      // next state and reset held in registers, because Verilator mis-samples $past of this
+      // generate-local variable and reports every half after the first take
+      half_state_e next_q;
+      logic check_q;
+
+      always_ff @(posedge clk) begin
+        next_q  <= next;
+        check_q <= rst_n;
+      end
+
       a_half_next :
-      assert property (rst_n |=> state[c][h] == $past(next));
+      assert property (check_q |-> state[c][h] == next_q);
 
       for (genvar b = 0; b < NumBanks; b++) begin : g_bank
         logic owner_access;
