@@ -1,0 +1,23 @@
+ykp_ul_pkg.sv
+ykp_ul_fetch_if.sv
+ykp_ul_desc_if.sv
+ykp_ul_alloc_if.sv
+ykp_ul_item_if.sv
+ykp_ul_note_if.sv
+ykp_ul_ctl_if.sv
+ykp_ul_evt_if.sv
+ykp_ul_beat_if.sv
+ykp_ul_rdstat_if.sv
+ykp_ul_ref_if.sv
+ykp_ul_chan_if.sv
+ykp_ul_weight_if.sv
+ykp_ul_slope_if.sv
+ykp_ul_est_if.sv
+ykp_ul_gain_if.sv
+ykp_ul_out_if.sv
+ykp_ram_1p.sv
+ykp_ram_2p.sv
+ykp_ram_dp.sv
+ykp_fe_fifo.sv
+ykp_fe_mult.sv
+ykp_ul_top.sv
