@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for the mutant table: python3 dv/mutants/draw.py [UNIT ...]
+"""Draw one-line RTL faults for a block's mutant table: python3 dv/mutants/draw.py [--block ul] [UNIT ...]
 
 Lines are drawn with shuf from a fixed seed, half from control units and half from datapath units, and each
 drawn line gets the first operator of a fixed list that applies to it. Rows already in the table are kept;
@@ -11,23 +11,14 @@ import subprocess
 import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-SEED = "yakima-prach-mutants"
-TOTAL = 30
+from blocks import BLOCKS, block_from_args
 
-# unit name, file prefixes, class
-UNITS = [
-    ("host", ["ykp_host", "ykp_regs", "ykp_desc_fetch", "ykp_cell_ctrl"], "control"),
-    ("sched", ["ykp_sched"], "control"),
-    ("rpt", ["ykp_rpt"], "control"),
-    ("smem", ["ykp_smem"], "control"),
-    ("fe", ["ykp_fe", "ykp_nco", "ykp_decim"], "data"),
-    ("fft", ["ykp_fft"], "data"),
-    ("rootgen", ["ykp_rootgen"], "data"),
-    ("corr", ["ykp_corr", "ykp_ifft2", "ykp_pdp"], "data"),
-    ("det", ["ykp_det"], "data"),
-]
+ROOT = Path(__file__).resolve().parents[2]
+TOTAL = 30
+BLOCK = None
+TABLE = None
+SEED = None
+UNITS = []
 
 # fixed operator list: (name, pattern, replacement), tried in this order
 OPERATORS = [
@@ -76,17 +67,10 @@ def shuf_seeded(items, count, tag):
 
 def test_for(path):
     stem = Path(path).stem
-    if stem == "ykp_regs":
-        return "top_regs"
-    if stem.startswith("ykp_decim"):
-        return "unit_decim"
-    if stem.startswith("ykp_fft_"):
-        return "unit_fft_core"
-    if stem.startswith("ykp_ifft2"):
-        return "unit_ifft2"
-    if stem.startswith("ykp_rootgen"):
-        return "unit_rootgen"
-    return "top_long_one_root"
+    for prefix, test in BLOCK["tests"]:
+        if stem == prefix or stem.startswith(prefix + "_") or (prefix.endswith("_") and stem.startswith(prefix)):
+            return test
+    return BLOCK["default_test"]
 
 
 def outside_brackets(code):
@@ -165,11 +149,14 @@ def refill(rows, wanted):
 
 
 def main():
+    global BLOCK, TABLE, SEED, UNITS
+    BLOCK, args = block_from_args(sys.argv[1:])
+    TABLE, SEED, UNITS = ROOT / BLOCK["table"], BLOCK["seed"], BLOCK["units"]
     rows = []
     if TABLE.exists():
         rows = [l.split("\t") for l in TABLE.read_text().splitlines()[1:] if l.strip()]
     before = len(rows)
-    wanted = set(sys.argv[1:]) or {u[0] for u in UNITS}
+    wanted = set(args) or {u[0] for u in UNITS}
     draw_new_units(rows, wanted)
     refill(rows, wanted)
     if len(rows) == before:

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Run the mutant table: apply each row's fault to a copy of the project and run the row's test.
 
-python3 dv/mutants/run.py [--jobs N] [UNIT ...]
+python3 dv/mutants/run.py [--jobs N] [--block ul] [UNIT ...]
 
 Only rows of the units named run (all units without names). A row is killed when its test fails in the
 simulator or its cycle watchdog fires. A mutant that does not build, a line whose old text is gone, a
@@ -14,16 +14,16 @@ import subprocess
 import sys
 from pathlib import Path
 
+from blocks import block_from_args
+
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 MAX_WAIVERS = 2
-WORK = ROOT / "build" / "mutants"
+BLOCK = None
 WALL_SECONDS = 900
 
 
 def rows():
-    lines = TABLE.read_text().splitlines()
+    lines = (ROOT / BLOCK["table"]).read_text().splitlines()
     header = lines[0].split("\t")
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
@@ -36,7 +36,7 @@ def project_files():
 
 def prepare(row):
     """A fresh copy of the project, with the row's fault applied unless the row names no line."""
-    copy = WORK / row["id"]
+    copy = ROOT / "build" / "mutants" / BLOCK["name"] / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
     for name in project_files():
@@ -58,7 +58,7 @@ def prepare(row):
 
 def builds(copy):
     result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                             "--top-module", "ykp_top", "-F", "rtl/ykp.f"], cwd=copy, capture_output=True,
+                             "--top-module", BLOCK["top"], "-F", BLOCK["files"]], cwd=copy, capture_output=True,
                             text=True)
     return result.returncode == 0
 
@@ -99,17 +99,19 @@ def run_row(row):
 
 
 def main():
+    global BLOCK
     args = sys.argv[1:]
     workers = max(1, (os.cpu_count() or 2) // 2)
     if args[:1] == ["--jobs"]:
         workers = max(1, int(args[1]))
         args = args[2:]
+    BLOCK, args = block_from_args(args)
     units = set(args)
     selected = [row for row in rows() if not units or row["unit"] in units]
     if not selected:
         print("no mutant rows selected")
         return 1
-    WORK.mkdir(parents=True, exist_ok=True)
+    (ROOT / "build" / "mutants" / BLOCK["name"]).mkdir(parents=True, exist_ok=True)
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         # every test must pass on the unchanged design first, or no kill means anything
@@ -125,7 +127,7 @@ def main():
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:14} {row['test']:24} {outcome}",
                   flush=True)
     waived = {}
-    for line in WAIVERS.read_text().splitlines():
+    for line in (ROOT / BLOCK["waivers"]).read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             name, _, reason = line.partition(" ")
             waived[name] = reason
