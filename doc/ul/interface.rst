@@ -391,7 +391,7 @@ Report ring
 
 The report ring of a cell holds 2^``RRING_LOG2`` records of 64 bytes at ``RRING_BASE``, which must be 64-byte aligned. Record index i is at ``RRING_BASE`` + 64 × (i mod 2^``RRING_LOG2``). Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. Records are written in sequence order to the slot of index ``RRING_WR`` and the slots after it, and ``RRING_WR`` advances by one for each record whose write is answered OKAY, in sequence order, so software never sees a record before it is in memory. The ring is full when ``RRING_WR`` plus the records in flight minus ``RRING_RD`` (modulo 2^16) equals its size. A write of ``RRING_RD`` is seen by the full test from the second cycle after its access phase.
 
-An item's record is produced only after every output write of the item has been answered, so software that sees the record can read the outputs. A descriptor's summary follows the records of all its items. Records of the two cells are independent.
+An item's record is produced only after every output write of the item has been answered, so software that sees the record can read the outputs. Records of a cell are produced in descriptor order: the item records of a descriptor in item order, then its summary, and the records of the next descriptor, including a descriptor error record, only after that summary. Records of the two cells are independent.
 
 Each cell has a report queue of eight records, produced and not yet written. A record that is produced while the queue is full, or that finds the ring full when it is next to be written, is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. The dropped record keeps its sequence number. The block never stalls the pipeline or the other cell for a record.
 
