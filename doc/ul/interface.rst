@@ -449,7 +449,7 @@ An item record's status has bit 0 invalid allocation, bit 1 grid read error, bit
 
 Entries of layers from L up are zero. An item record with the invalid, expired or aborted status has zero in every field after the status. The post-equalization SINR of layer l is g/(1 − g), and the de-precoded symbols of a layer are scaled by 1/g.
 
-A summary record's status has bit 3 set when the budget ran out before every item had started and bit 4 when the cell was aborted. Its word 0 holds, at [71:64], [79:72], [87:80] and [95:88], the number of the descriptor's items that were processed by the pipeline, expired, invalid and aborted, which add up to twice the allocation count, and at [111:96] the descriptor's index in the ring. A descriptor error record has status 1 and the descriptor's index at [111:96]. Other bits are zero.
+A summary record's status has bit 3 set when the budget ran out before every item had started and bit 4 when the cell was aborted. Its word 0 holds, at [71:64], [79:72], [87:80] and [95:88], the number of the descriptor's items that were issued to the pipeline, expired, invalid and dropped by an abort before their issue, which add up to twice the allocation count. An item that an abort stops in the pipeline counts as issued, and its own record carries the aborted status, and at [111:96] the descriptor's index in the ring. A descriptor error record has status 1 and the descriptor's index at [111:96]. Other bits are zero.
 
 Scheduling and budget
 ---------------------
