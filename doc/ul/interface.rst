@@ -393,7 +393,7 @@ The report ring of a cell holds 2^``RRING_LOG2`` records of 64 bytes at ``RRING_
 
 An item's record is produced only after every output write of the item has been answered, so software that sees the record can read the outputs. Records of a cell are produced in descriptor order: the item records of a descriptor in item order, then its summary, and the records of the next descriptor, including a descriptor error record, only after that summary. Records of the two cells are independent.
 
-Each cell has a report queue of eight records, produced and not yet written. A record that is produced while the queue is full, or that finds the ring full when it is next to be written, is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. The dropped record keeps its sequence number. The block never stalls the pipeline or the other cell for a record.
+Each cell has a report queue of eight records. A record holds its entry in the queue, and once issued its slot in the ring, from its production until its write is answered OKAY and counted, or until it is lost. A write that is answered after an earlier error of the cell, and is therefore made again, keeps both. A record that is produced while the queue is full, or that finds the ring full when it is next to be written, is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. The flag is set when a record is written or written again, and stays pending until a record that carries it is answered OKAY and counted, so a lost record never takes the flag with it. The dropped record keeps its sequence number. The block never stalls the pipeline or the other cell for a record.
 
 A record write answered with an error is lost: its sequence number is not used again, ``CNT_RPT_ERROR`` counts it, and ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set. ``RRING_WR`` stays at the failed slot. The records behind it whose writes were already issued are written again, in order, starting at the failed slot, once every outstanding record write of the cell has been answered. So the slots below ``RRING_WR`` hold records in increasing sequence order, and a slot is never stale once ``RRING_WR`` has passed it. Software sees a lost record as a gap in the sequence numbers that neither ``CNT_DROPPED`` nor an overflow flag accounts for.
 
@@ -508,7 +508,7 @@ Writing ``CTRL.ENABLE`` to 1 starts descriptor fetch. Writing it to 0 stops furt
 - an item in the pipeline stops reading at once, the grid data that still returns for it is discarded, and every output write already issued is completed. It then produces an item record with status bit 4;
 - every descriptor held produces a summary with status bit 4, after the records of its items.
 
-The abort completes when no AXI request of the cell is outstanding, the pipeline holds nothing of the cell and the cell's report queue is empty, with the aborted records and summaries written. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0, ENABLE reads 0 and ``IRQ_STATUS`` bit 5 is set. This happens within 4,096 cycles of the latest of the abort write and the cell's last AXI response. The other cell is never disturbed. Writes to ``CTRL`` other than clearing ENABLE are ignored while an abort is in progress. After the abort, software can change the ring registers and enable the cell again.
+The abort completes when no AXI request of the cell is outstanding, the pipeline holds nothing of the cell, the aborted records and summaries have been produced and every record of the cell has left the report queue (answered OKAY, dropped or lost). A full ring therefore never holds an abort back. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0, ENABLE reads 0 and ``IRQ_STATUS`` bit 5 is set. This happens within 4,096 cycles of the latest of the abort write and the cell's last AXI response. The other cell is never disturbed. Writes to ``CTRL`` other than clearing ENABLE are ignored while an abort is in progress. After the abort, software can change the ring registers and enable the cell again.
 
 Concurrent requests
 -------------------
