@@ -259,7 +259,7 @@ Descriptor ring
 
 The descriptor ring of a cell holds 2^``DRING_LOG2`` descriptors of 16 bytes at ``DRING_BASE``, which must be 16-byte aligned. Index i refers to the entry at ``DRING_BASE`` + 16 × (i mod 2^``DRING_LOG2``). Indices are 16 bits and wrap. Descriptors i with ``DRING_CONS`` ≤ i < ``DRING_PROD`` (modulo 2^16) are pending, and software must keep ``DRING_PROD`` − ``DRING_CONS`` within the ring size.
 
-A cell holds at most two descriptors, the active one and one fetched ahead. While a cell is enabled and not aborting, it fetches the descriptor at ``DRING_CONS`` whenever one is pending and it holds fewer than two. A fetch reads the descriptor and then, if the descriptor is valid, its allocation table in one read (split at 4 KB). ``DRING_CONS`` advances by one when the fetch completes, whether the descriptor is valid or not. A descriptor is held from the start of its fetch until its summary, or its error record, has been produced. A write of ``DRING_PROD`` in the cycle a fetch decision is taken is seen from the next cycle. The ring registers should be changed only while the cell is disabled and idle; otherwise which descriptors are fetched from the old and the new ring is unspecified.
+A cell holds at most two descriptors, the active one and one fetched ahead. While a cell is enabled and not aborting, it fetches the descriptor at ``DRING_CONS`` whenever one is pending and it holds fewer than two. A fetch reads the descriptor and then, if the descriptor is valid, its allocation table in one read (split at 4 KB). ``DRING_CONS`` advances by one when the fetch completes, whether the descriptor is valid or not. A descriptor is held from the start of its fetch until every one of its items has been issued to the pipeline or reported without processing, and its summary, or its error record, has been passed to the report writer. The summary itself is produced once the records of all its items have been, so a cell can hold two descriptors while the items of a third are still in the pipeline. A write of ``DRING_PROD`` in the cycle a fetch decision is taken is seen from the next cycle. The ring registers should be changed only while the cell is disabled and idle; otherwise which descriptors are fetched from the old and the new ring is unspecified.
 
 A descriptor is one little-endian 128-bit word:
 
