@@ -5,6 +5,7 @@ module ykp_fft_feed_shift
     input logic rst_n,
     input logic [NumCells-1:0] job_valid,
     input fft_job_t [NumCells-1:0] job,
+    input logic [NumCells-1:0] job_abort,
     input logic done_ready,
     input logic [NumCells-1:0] corr_busy,
     input half_state_e [NumCells-1:0][NumHalves-1:0] state,
@@ -22,6 +23,7 @@ module ykp_fft_feed_shift
   always_comb begin
     job_if.valid = job_valid;
     job_if.job = job;
+    job_if.cell_abort = job_abort;
     done_if.ready = done_ready;
     done_if.corr_busy = corr_busy;
     half.state = state;

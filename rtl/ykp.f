@@ -48,6 +48,7 @@ ykp_fft_bf.sv
 ykp_fft_core.sv
 ykp_fft_delay.sv
 ykp_fft_fifo.sv
+ykp_fft_queue.sv
 ykp_fft_rom.sv
 ykp_fft_twiddle.sv
 ykp_host.sv

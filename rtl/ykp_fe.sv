@@ -254,4 +254,7 @@ module ykp_fe
   assign cap_evt.valid = evt_out_valid_q;
   assign cap_evt.evt   = evt_out_q;
 
+  // the transform drops the queued jobs of an aborting cell
+  assign fft_job.cell_abort = arm.cell_abort;
+
 endmodule

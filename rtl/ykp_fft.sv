@@ -12,10 +12,10 @@ module ykp_fft
 );
 
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned TicketW = 4;
   localparam int unsigned ContextDepth = 4;
-  localparam int unsigned DoneDepth = 2;
-  localparam int unsigned OpenW = 2;
+  localparam int unsigned OpenMax = 2;
+  localparam int unsigned DoneDepth = 4;
+  localparam int unsigned OpenW = $clog2(OpenMax + 1);
   localparam int unsigned ShiftW = 5;
   localparam int unsigned PeakW = 15;
   localparam int unsigned HalvingW = 4;
@@ -31,9 +31,9 @@ module ykp_fft
   localparam int unsigned ShortEdge = (NzcShort - 1) / 2;
 
   typedef struct packed {
-    logic [TicketW-1:0] ticket;
-    fft_job_t job;
-  } queued_t;
+    logic dropped;
+    fft_done_t record;
+  } result_t;
 
   typedef struct packed {
     cell_t cell_id;
@@ -85,22 +85,15 @@ module ykp_fft
     return HalvingW'(quotient);
   endfunction
 
-  // job queues
-  logic [TicketW-1:0] ticket_q;
-  logic [NumCells-1:0] push;
-  logic [NumCells-1:0] pop;
-  logic [NumCells-1:0] queue_empty;
-  logic [NumCells-1:0] queue_full;
-  queued_t [NumCells-1:0] queue_in;
-  queued_t [NumCells-1:0] queue_head;
-
-  // selection
-  logic [TicketW-1:0] age;
-  logic cell0_older;
-  logic pick;
+  // job queues and selection
   logic start_job;
-  logic [OpenW-1:0] open_q;
+  fft_job_t start_entry;
+  logic drop_job;
+  fft_job_t drop_entry;
+  logic complete_now;
+  logic [OpenW-1:0] open_jobs;
   logic done_pop;
+  result_t done_head;
 
   // read side
   seq_e seq_q;
@@ -158,7 +151,7 @@ module ykp_fft
   logic [NumAntennas-1:0][ExpW-1:0] exps_q;
   logic [NumAntennas-1:0][ExpW-1:0] exps;
   logic complete_q;
-  fft_done_t record_q;
+  result_t record_q;
   logic done_empty;
   logic done_full;
 
@@ -170,57 +163,30 @@ module ykp_fft
   logic [NumBanks-1:0][BankAddrW-1:0] port_addr_q;
   logic [NumBanks-1:0][WordW-1:0] port_wdata_q;
 
-  // job queues with arrival tickets
-  assign push[0] = job.valid[0] && job.ready[0];
-  assign push[1] = job.valid[1] && job.ready[1];
-  assign queue_in[0] = '{ticket: ticket_q, job: job.job[0]};
-  assign queue_in[1] = '{ticket: ticket_q + TicketW'(push[0]), job: job.job[1]};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) ticket_q <= '0;
-    else ticket_q <= ticket_q + TicketW'(push[0]) + TicketW'(push[1]);
-  end
-
-  for (genvar c = 0; c < NumCells; c++) begin : g_queue
-    assign job.ready[c] = !queue_full[c];
-
-    ykp_fft_fifo #(
-        .Depth(QueueDepth),
-        .Width($bits(queued_t))
-    ) u_queue (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .push (push[c]),
-        .wdata(queue_in[c]),
-        .pop  (pop[c]),
-        .rdata(queue_head[c]),
-        .empty(queue_empty[c]),
-        .full (queue_full[c])
-    );
-  end
-
-  // a cell with nothing in correlation goes first, otherwise the older job
-  assign age = queue_head[0].ticket - queue_head[1].ticket;
-  assign cell0_older = age[TicketW-1];
-
-  always_comb begin
-    if (queue_empty[0]) pick = 1'b1;
-    else if (queue_empty[1]) pick = 1'b0;
-    else if (done.corr_busy[0] != done.corr_busy[1]) pick = done.corr_busy[0];
-    else pick = !cell0_older;
-  end
-
-  assign start_job = (seq_q == SeqIdle) && !(&queue_empty) && (open_q < OpenW'(DoneDepth));
-  assign pop[0] = start_job && !pick;
-  assign pop[1] = start_job && pick;
-
-  // jobs started whose record the scheduler has not taken
   assign done_pop = done.valid && done.ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) open_q <= '0;
-    else open_q <= open_q + OpenW'(start_job) - OpenW'(done_pop);
-  end
+  ykp_fft_queue #(
+      .QueueDepth (QueueDepth),
+      .OpenMax    (OpenMax),
+      .RecordDepth(DoneDepth)
+  ) u_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (job.valid),
+      .push_job     (job.job),
+      .push_ready   (job.ready),
+      .cell_abort   (job.cell_abort),
+      .corr_busy    (done.corr_busy),
+      .idle         (seq_q == SeqIdle),
+      .complete_now (complete_now),
+      .done_pop     (done_pop),
+      .done_pop_drop(done_head.dropped),
+      .start        (start_job),
+      .start_job    (start_entry),
+      .drop         (drop_job),
+      .drop_job     (drop_entry),
+      .open_jobs    (open_jobs)
+  );
 
   // read sequencer: one word every second cycle, one antenna after another
   assign last_word = job_q.short_seq ? WordAddrW'(ShortHalfWords - 1)
@@ -275,15 +241,15 @@ module ykp_fft
   always_ff @(posedge clk) begin
     if (start_job) begin
       job_q <= '{
-          cell_id: queue_head[pick].job.cell_id,
-          slot: queue_head[pick].job.slot,
-          half: queue_head[pick].job.half,
-          rep: queue_head[pick].job.rep,
-          short_seq: queue_head[pick].job.short_seq
+          cell_id: start_entry.cell_id,
+          slot: start_entry.slot,
+          half: start_entry.half,
+          rep: start_entry.rep,
+          short_seq: start_entry.short_seq
       };
       for (int a = 0; a < NumAntennas; a++) begin
-        shifts_q[a]  <= norm_shift(queue_head[pick].job.peak[a][PeakW-1:0]);
-        lengths_q[a] <= queue_head[pick].job.energy_len[a];
+        shifts_q[a]  <= norm_shift(start_entry.peak[a][PeakW-1:0]);
+        lengths_q[a] <= start_entry.energy_len[a];
       end
     end
     if (ctx_push) feed_shift_q <= shifts_q[antenna_q];
@@ -398,22 +364,39 @@ module ykp_fft
     if (ctx_pop) exps[ctx_head.antenna] = core_out_exponent;
   end
 
+  assign complete_now = write_last && (wctx.antenna == ant_t'(NumAntennas - 1));
+
+  // a dropped job reports with zero exponents, which the scheduler never uses
   always_ff @(posedge clk) begin
     exps_q <= exps;
-    if (write_last) begin
+    if (drop_job) begin
       record_q <= '{
-          cell_id: wctx.cell_id,
-          slot: wctx.slot,
-          half: wctx.half,
-          rep: wctx.rep,
-          exponent: exps
+          dropped: 1'b1,
+          record: '{
+              cell_id: drop_entry.cell_id,
+              slot: drop_entry.slot,
+              half: drop_entry.half,
+              rep: drop_entry.rep,
+              exponent: '0
+          }
+      };
+    end else if (write_last) begin
+      record_q <= '{
+          dropped: 1'b0,
+          record: '{
+              cell_id: wctx.cell_id,
+              slot: wctx.slot,
+              half: wctx.half,
+              rep: wctx.rep,
+              exponent: exps
+          }
       };
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) complete_q <= 1'b0;
-    else complete_q <= write_last && (wctx.antenna == ant_t'(NumAntennas - 1));
+    else complete_q <= complete_now || drop_job;
   end
 
   // one pulse per saturated antenna block, with the write of its last word
@@ -430,24 +413,25 @@ module ykp_fft
 
   // spectra stored
   assign half.fft_done = complete_q;
-  assign half.fft_done_cell = record_q.cell_id;
-  assign half.fft_done_half = record_q.half;
+  assign half.fft_done_cell = record_q.record.cell_id;
+  assign half.fft_done_half = record_q.record.half;
 
   ykp_fft_fifo #(
       .Depth(DoneDepth),
-      .Width($bits(fft_done_t))
+      .Width($bits(result_t))
   ) u_done (
       .clk  (clk),
       .rst_n(rst_n),
       .push (complete_q),
       .wdata(record_q),
       .pop  (done_pop),
-      .rdata(done.done),
+      .rdata(done_head),
       .empty(done_empty),
       .full (done_full)
   );
 
   assign done.valid = !done_empty;
+  assign done.done  = done_head.record;
 
   // port registers; a bank never sees a read and a write in one cycle
   always_ff @(posedge clk) begin
@@ -496,7 +480,10 @@ module ykp_fft
   assign port1.addr = port_addr_q[1];
   assign port1.wdata = port_wdata_q[1];
 
-  logic unused_fifo_flags;
-  assign unused_fifo_flags = ^{ctx_empty, done_full};
+  // the open count is watched by the checker
+  logic unused_bits;
+  assign unused_bits = ^{
+    ctx_empty, done_full, open_jobs, drop_entry.short_seq, drop_entry.peak, drop_entry.energy_len
+  };
 
 endmodule

@@ -83,7 +83,7 @@ bind ykp_fft ykp_fft_chk u_chk (
     .write_req(write_req),
     .read_bank(antenna_q[0]),
     .write_bank(wctx.antenna[0]),
-    .open_jobs(open_q),
+    .open_jobs(open_jobs),
     .port0_en(port0.en),
     .port1_en(port1.en),
     .port0_we(port0.we),

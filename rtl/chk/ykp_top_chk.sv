@@ -47,7 +47,7 @@ module ykp_top_chk
     input logic                                      record_rep
 );
 
-  localparam int unsigned AbortBound = 4096;
+  localparam int unsigned AbortBound = 6144;
   localparam int unsigned SinceW = $clog2(AbortBound) + 1;
   localparam int unsigned OpenW = 4;
   localparam logic [ApbAddrW-1:0] CtrlAddr0 = ApbAddrW'('h100);
@@ -75,10 +75,6 @@ module ykp_top_chk
   end
 
   assign ctrl_access = apb_psel && apb_penable && apb_pwrite && apb_pstrb;
-
-  // transforms of each cell: one ending, and any job waiting in the front end or the transform
-  logic [NumCells-1:0] transform_end;
-  logic [NumCells-1:0] transform_open;
 
   // abort of each cell against its traffic on the memory side
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
@@ -124,7 +120,7 @@ module ykp_top_chk
             - OpenW'(axi_rvalid && axi_rready && axi_rid == 1'(c) && axi_rlast);
         writes_q <= writes_q + OpenW'(axi_awvalid && axi_awready && axi_awid == 1'(c))
             - OpenW'(axi_bvalid && axi_bready && axi_bid == 1'(c));
-        if (abort_write || response || transform_end[c]) since_q <= '0;
+        if (abort_write || response) since_q <= '0;
         else if (since_q != SinceW'(AbortBound)) since_q <= since_q + SinceW'(1);
         if (abort_write) stale_q <= 1'b1;
         else if (enable_write) stale_q <= 1'b0;
@@ -135,14 +131,13 @@ module ykp_top_chk
       end
     end
 
-    // abort done within the bound of the latest of the abort write, the last response and the
-    // end of the last transform
+    // abort done within the bound of the later of the abort write and the last response, which
+    // covers a transform of the cell still running
     a_abort_bound :
     assert property (done |-> since_q < SinceW'(AbortBound));
 
     a_abort_progress :
-    assert property (aborting[c] && since_q == SinceW'(AbortBound)
-        |-> ar_open || aw_open || transform_open[c]);
+    assert property (aborting[c] && since_q == SinceW'(AbortBound) |-> ar_open || aw_open);
 
     // no access for the old work after abort done
     a_abort_idle :
@@ -159,82 +154,94 @@ module ykp_top_chk
   end
 
   // forward transform jobs: every half in TRANSFORM has its job waiting in the front end, queued or
-  // running, a half with a job in the transform stays in TRANSFORM until its spectra are stored,
-  // and each cell's jobs complete and report in the order they were accepted
+  // running, and a half with a job in the transform stays in TRANSFORM until its spectra are stored
+  // or the job is dropped. Jobs complete in the order they were accepted, except the queued jobs of
+  // an aborting cell, which may leave ahead of the one running. Results reach the scheduler in the
+  // order of completion.
   for (genvar c = 0; c < NumCells; c++) begin : g_job
     logic accept;
     logic complete;
     logic report;
-    logic [JobW-1:0] accepted_job;
-    logic [OrderDepth-1:0][JobW-1:0] order_q;
     logic [OrderW:0] accepted_q;
+    logic [NumHalves-1:0] open_q;
+    logic [NumHalves-1:0][OrderW:0] stamp_q;
+    logic [NumHalves-1:0][JobW-1:0] job_q;
+    half_t [OrderDepth-1:0] order_q;
     logic [OrderW:0] completed_q;
     logic [OrderW:0] reported_q;
-    half_t oldest_open;
-    logic [JobW-1:0] oldest_unreported;
-
-    logic [NumHalves-1:0] waiting;
+    logic older_open;
+    half_t oldest_unreported;
 
     assign accept = job_valid[c] && job_ready[c];
-    assign transform_end[c] = complete;
-    assign transform_open[c] = accepted_q != completed_q || waiting != '0;
     assign complete = fft_done && fft_done_cell == cell_t'(c);
     assign report = record_valid && record_ready && record_cell == cell_t'(c);
-    assign accepted_job = {job_slot[c], job_half[c], job_rep[c]};
-    assign oldest_open = order_q[completed_q[OrderW-1:0]][1+:HalfW];
     assign oldest_unreported = order_q[reported_q[OrderW-1:0]];
+
+    always_comb begin
+      older_open = 1'b0;
+      for (int h = 0; h < NumHalves; h++) begin
+        if (open_q[h] && half_t'(h) != fft_done_half
+            && stamp_q[fft_done_half] - stamp_q[h] < (OrderW + 1)'(OrderDepth)
+            && stamp_q[fft_done_half] != stamp_q[h]) begin
+          older_open = 1'b1;
+        end
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         accepted_q  <= '0;
+        open_q      <= '0;
         completed_q <= '0;
         reported_q  <= '0;
       end else begin
         accepted_q  <= accepted_q + (OrderW + 1)'(accept);
         completed_q <= completed_q + (OrderW + 1)'(complete);
         reported_q  <= reported_q + (OrderW + 1)'(report);
+        for (int h = 0; h < NumHalves; h++) begin
+          if (accept && job_half[c] == half_t'(h)) open_q[h] <= 1'b1;
+          else if (complete && fft_done_half == half_t'(h)) open_q[h] <= 1'b0;
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (accept) order_q[accepted_q[OrderW-1:0]] <= accepted_job;
+      if (accept) begin
+        stamp_q[job_half[c]] <= accepted_q;
+        job_q[job_half[c]] <= {job_slot[c], job_half[c], job_rep[c]};
+      end
+      if (complete) order_q[completed_q[OrderW-1:0]] <= fft_done_half;
     end
 
+    a_one_job_per_half :
+    assert property (accept |-> !open_q[job_half[c]]);
+
     a_order_depth :
-    assert property (accepted_q - completed_q < (OrderW + 1)'(OrderDepth));
+    assert property (completed_q - reported_q < (OrderW + 1)'(OrderDepth));
+
+    a_job_complete :
+    assert property (complete |-> open_q[fft_done_half]);
 
     a_job_order :
-    assert property (complete |-> accepted_q != completed_q && oldest_open == fft_done_half);
+    assert property (complete && !aborting[c] |-> !older_open);
 
     a_report_order :
     assert property (report |-> completed_q != reported_q
-        && oldest_unreported == {record_slot, record_half, record_rep});
+        && job_q[oldest_unreported] == {record_slot, record_half, record_rep});
 
     for (genvar h = 0; h < NumHalves; h++) begin : g_half
       logic captured;
       logic taken;
       logic signed [1:0] owed_q;
-      logic queued;
 
       assign captured = fe_done && fe_done_cell == cell_t'(c) && fe_done_half == half_t'(h);
       assign taken = accept && job_half[c] == half_t'(h);
-      assign waiting[h] = owed_q > 0;
 
       // a capture's job waits in the front end from its done request until the transform takes
       // it; the transform may take it in the cycle of the request, a cycle before the grant
       always_ff @(posedge clk) begin
         if (!rst_n) owed_q <= '0;
         else owed_q <= owed_q + 2'(captured) - 2'(taken);
-      end
-
-      always_comb begin
-        queued = 1'b0;
-        for (int k = 0; k < OrderDepth; k++) begin
-          if (OrderW'(k) - completed_q[OrderW-1:0] < OrderW'(accepted_q - completed_q)
-              && order_q[k][1+:HalfW] == half_t'(h)) begin
-            queued = 1'b1;
-          end
-        end
       end
 
       a_job_of_capture :
@@ -244,10 +251,10 @@ module ykp_top_chk
       assert property (owed_q >= 0 || half_state[c][h] == HalfCapture);
 
       a_transform_job :
-      assert property (half_state[c][h] == HalfTransform |-> owed_q > 0 || queued);
+      assert property (half_state[c][h] == HalfTransform |-> owed_q > 0 || open_q[h]);
 
       a_job_holds_half :
-      assert property (queued |-> half_state[c][h] inside {HalfCapture, HalfTransform});
+      assert property (open_q[h] |-> half_state[c][h] inside {HalfCapture, HalfTransform});
     end
   end
 
