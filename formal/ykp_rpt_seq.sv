@@ -17,10 +17,11 @@ module ykp_rpt_seq
 );
 
   localparam int unsigned QueueRamDepth = 2;
-  localparam int unsigned QueueDepth = QueueRamDepth + 2;
+  localparam int unsigned QueueDepth = QueueRamDepth + 4;
   localparam int unsigned RingLog2 = 2;
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam int unsigned OutW = 4;
+  localparam int unsigned OutMax = 4;
   localparam int unsigned InFlightMax = QueueDepth + 5;
 
   ykp_rec_if rec ();
@@ -133,49 +134,87 @@ module ykp_rpt_seq
     bresp_past_q <= axi_bresp;
   end
 
+  // a response follows the last data beat of its write
+  logic [NumCells-1:0][OutW-1:0] wdone_q;
   always_comb begin
-    if (axi_bvalid) assume (issued_q[axi_bid] != '0);
+    if (axi_bvalid) assume (issued_q[axi_bid] != '0 && wdone_q[axi_bid] != '0);
     if (bvalid_past_q) assume (axi_bvalid && axi_bid == bid_past_q && axi_bresp == bresp_past_q);
   end
 
-  // counters of the checks
-  logic [NumCells-1:0][SeqW-1:0] answered_q;
-  logic [NumCells-1:0][SeqW-1:0] okay_q;
+  // first cycle of each write address
+  logic aw_wait_q;
+  logic aw_new;
+  assign aw_new = axi_awvalid && !aw_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) aw_wait_q <= 1'b0;
+    else aw_wait_q <= axi_awvalid && !axi_awready;
+  end
+
+  // Each write is answered in order. An error response that counts loses its record, and the
+  // writes raised up to its cycle are made again, their own responses skipped.
+  logic [NumCells-1:0][SeqW-1:0] counted_q;
+  logic [NumCells-1:0][RingIdxW-1:0] commit_q;
   logic [NumCells-1:0][SeqW-1:0] drops_q;
   logic [NumCells-1:0][SeqW-1:0] last_number_q;
-  logic [NumCells-1:0] any_written_q;
+  logic [NumCells-1:0] any_counted_q;
+  logic [NumCells-1:0][OutW-1:0] sent_q;
+  logic [NumCells-1:0][OutW-1:0] skip_q;
+  logic [NumCells-1:0][2:0] head_q;
+  logic [NumCells-1:0][2:0] tail_q;
+  logic [NumCells-1:0][7:0][SeqW:0] written_q;
   logic [BeatW-1:0] beat_q;
   logic [SeqW-1:0] w_seq_q;
   logic w_overflow_q;
   cell_t w_cell_q;
 
+  logic [NumCells-1:0] response;
+  logic [NumCells-1:0] counted;
+  logic [NumCells-1:0][OutW-1:0] sent_now;
+  for (genvar c = 0; c < NumCells; c++) begin : g_flow
+    assign response[c] = b_take && axi_bid == cell_t'(c);
+    assign counted[c] = response[c] && skip_q[c] == '0;
+    assign sent_now[c] = sent_q[c] + OutW'(aw_new && axi_awid == cell_t'(c));
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       produced_q <= '0;
-      answered_q <= '0;
-      okay_q <= '0;
+      counted_q <= '0;
+      commit_q <= '0;
       drops_q <= '0;
       issued_q <= '0;
+      wdone_q <= '0;
+      sent_q <= '0;
+      skip_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
       rd_index_q <= '0;
       last_number_q <= '0;
-      any_written_q <= '0;
+      any_counted_q <= '0;
       beat_q <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         produced_q[c] <= produced_q[c] + SeqW'(det_valid && det_cell == cell_t'(c))
             + SeqW'(host_take && host_cell == cell_t'(c));
-        answered_q[c] <= answered_q[c] + SeqW'(b_take && axi_bid == cell_t'(c));
-        okay_q[c] <= okay_q[c] + SeqW'(b_take && axi_bid == cell_t'(c) && axi_bresp == 2'b00);
         drops_q[c] <= drops_q[c] + SeqW'(ctl.dropped[c]);
-        issued_q[c] <= issued_q[c] + OutW'(aw_take && axi_awid == cell_t'(c))
-            - OutW'(b_take && axi_bid == cell_t'(c));
+        issued_q[c] <= issued_q[c] + OutW'(aw_take && axi_awid == cell_t'(c)) - OutW'(response[c]);
+        wdone_q[c] <= wdone_q[c] + OutW'(w_take && axi_wlast && w_cell_q == cell_t'(c))
+            - OutW'(response[c]);
+        sent_q[c] <= sent_now[c] - OutW'(response[c]);
+        if (counted[c] && axi_bresp != 2'b00) skip_q[c] <= sent_now[c] - OutW'(1);
+        else if (response[c] && skip_q[c] != '0) skip_q[c] <= skip_q[c] - OutW'(1);
+        if (counted[c]) begin
+          counted_q[c] <= counted_q[c] + SeqW'(1);
+          last_number_q[c] <= written_q[c][head_q[c]][SeqW-1:0];
+          any_counted_q[c] <= 1'b1;
+        end
+        if (counted[c] && axi_bresp == 2'b00) commit_q[c] <= commit_q[c] + RingIdxW'(1);
+        if (response[c]) head_q[c] <= head_q[c] + 3'd1;
+        if (w_take && beat_q == BeatW'(1) && axi_wdata[SeqW] == c[0]) tail_q[c] <= tail_q[c] + 3'd1;
         if (read_step[c] && rd_index_q[c] != ctl.wr_index[c]) rd_index_q[c] <= rd_index_q[c] + 1'b1;
       end
       if (w_take) beat_q <= beat_q + BeatW'(1);
-      if (w_take && beat_q == BeatW'(1)) begin
-        last_number_q[axi_wdata[SeqW]] <= axi_wdata[SeqW-1:0];
-        any_written_q[axi_wdata[SeqW]] <= 1'b1;
-      end
     end
   end
 
@@ -185,23 +224,22 @@ module ykp_rpt_seq
       w_overflow_q <= axi_wdata[8];
       w_cell_q <= axi_wdata[9];
     end
+    if (w_take && beat_q == BeatW'(1)) begin
+      written_q[axi_wdata[SeqW]][tail_q[axi_wdata[SeqW]]] <= {w_overflow_q, axi_wdata[SeqW-1:0]};
+    end
   end
 
   // properties
   logic [SeqW-1:0] number;
-  logic [SeqW-1:0] expected_number;
   cell_t number_cell;
   assign number = axi_wdata[SeqW-1:0];
   assign number_cell = axi_wdata[SeqW];
-  assign expected_number = any_written_q[number_cell] ? last_number_q[number_cell] + 1'b1 : '0;
 
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
       if (w_take && beat_q == BeatW'(1)) begin
         ap_sequence : assert (w_seq_q == number && w_cell_q == number_cell);
-        ap_in_order : assert (number - expected_number < SeqW'(16'h8000));
         ap_produced : assert (number - produced_q[number_cell] >= SeqW'(16'h8000));
-        ap_overflow : assert (w_overflow_q == (number != expected_number));
       end
     end
   end
@@ -215,23 +253,38 @@ module ykp_rpt_seq
       cover (u_rpt.g_cell[0].u_cell.first_valid && !u_rpt.g_cell[0].u_cell.ring_room_one);
       cp_error_response : cover (b_take && axi_bresp != 2'b00);
       cp_queue_full : cover (32'(u_rpt.g_cell[0].u_cell.count_q) == 32'(QueueDepth));
+      cp_three_outstanding : cover (sent_q[0] == OutW'(3));
+      cp_error_behind : cover (counted[0] && axi_bresp != 2'b00 && sent_now[0] > OutW'(1));
     end
   end
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
+    logic [SeqW-1:0] resp_number;
+    logic resp_overflow;
+    logic [SeqW-1:0] expected_number;
+    assign resp_number = written_q[c][head_q[c]][SeqW-1:0];
+    assign resp_overflow = written_q[c][head_q[c]][SeqW];
+    assign expected_number = any_counted_q[c] ? last_number_q[c] + 1'b1 : '0;
+
     always_ff @(posedge clk) begin
       if (started_q && rst_n) begin
         if (!ctl.wr_pending[c]) begin
           ap_conserved :
-          assert (produced_q[c] == answered_q[c] + drops_q[c] + SeqW'(ctl.dropped[c]));
+          assert (produced_q[c] == counted_q[c] + drops_q[c] + SeqW'(ctl.dropped[c]));
         end
-        ap_wr_index : assert (ctl.wr_index[c] == okay_q[c]);
-        ap_one_outstanding : assert (issued_q[c] <= OutW'(1));
-        if (axi_awvalid && axi_awid == cell_t'(c)) begin
+        if (counted[c]) begin
+          ap_answered : assert (head_q[c] != tail_q[c]);
+          ap_in_order : assert (resp_number - expected_number < SeqW'(16'h8000));
+          ap_overflow : assert (resp_overflow == (resp_number != expected_number));
+        end
+        ap_wr_index : assert (ctl.wr_index[c] == commit_q[c]);
+        ap_outstanding : assert (sent_q[c] <= OutW'(OutMax));
+        if (aw_new && axi_awid == cell_t'(c)) begin
           ap_write_slot :
-          assert (axi_awaddr == ctl.ring_base[c] + (AxiAddrW'(ctl.wr_index[c][RingLog2-1:0]) << 5));
+          assert (skip_q[c] == '0 && axi_awaddr == ctl.ring_base[c]
+              + (AxiAddrW'(2'(commit_q[c][RingLog2-1:0] + RingLog2'(sent_q[c]))) << 5));
         end
-        ap_accounted : assert (produced_q[c] - answered_q[c] - drops_q[c] <= SeqW'(InFlightMax));
+        ap_accounted : assert (produced_q[c] - counted_q[c] - drops_q[c] <= SeqW'(InFlightMax));
         ap_stage_bound : assert (u_rpt.g_cell[c].u_cell.stage_level_q <= 2'd2);
         ap_ram_bound : assert (32'(u_rpt.g_cell[c].u_cell.ram_level_q) <= 32'(QueueRamDepth));
         ap_queue_bound : assert (32'(u_rpt.g_cell[c].u_cell.count_q) <= 32'(QueueDepth));

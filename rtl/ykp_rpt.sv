@@ -30,7 +30,7 @@ module ykp_rpt
 );
 
   localparam int unsigned BeatW = $clog2(RecordBeats);
-  localparam int unsigned QueueOutDepth = 2;
+  localparam int unsigned QueueOutDepth = 4;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam int unsigned StatusW = $bits(occ_status_e);
 

@@ -74,8 +74,9 @@ module ykp_rpt_cell
   assign ring_room_one = (used_q & ~ring_mask_q) == '0;
   assign ring_room_two = ring_room_one && (used_q & ring_mask_q) != ring_mask_q;
 
-  // queue level, counting every kept record not yet taken by the writer
+  // queue level, counting every kept record until its write is answered
   logic [LevelW-1:0] count_q;
+  logic retire;
   logic queue_room_one;
   logic queue_room_two;
 
@@ -168,7 +169,7 @@ module ykp_rpt_cell
       accept_index_q <= accept_index_q + RingIdxW'(accept_count);
       lost_index_q <= lost_index_q + RingIdxW'(lost);
       used_q <= used_base + RingIdxW'(accept_count) - RingIdxW'(lost);
-      count_q <= count_q + LevelW'(accept_count) - LevelW'(pop);
+      count_q <= count_q + LevelW'(accept_count) - LevelW'(retire);
     end
   end
 
@@ -241,7 +242,7 @@ module ykp_rpt_cell
     end
   end
 
-  // output buffer
+  // output buffer: entries stay until their write is answered
   stored_t [OutDepth-1:0] out_q;
   logic [OutPtrW-1:0] out_wr_ptr_q;
   logic [OutPtrW-1:0] out_rd_ptr_q;
@@ -256,8 +257,8 @@ module ykp_rpt_cell
       out_level_q  <= '0;
     end else begin
       if (out_push) out_wr_ptr_q <= out_wr_ptr_q + OutPtrW'(1);
-      if (pop) out_rd_ptr_q <= out_rd_ptr_q + OutPtrW'(1);
-      out_level_q <= out_level_q + OutLevelW'(out_push) - OutLevelW'(pop);
+      if (retire) out_rd_ptr_q <= out_rd_ptr_q + OutPtrW'(1);
+      out_level_q <= out_level_q + OutLevelW'(out_push) - OutLevelW'(retire);
     end
   end
 
@@ -282,18 +283,29 @@ module ykp_rpt_cell
 
   assign drop_busy = drop_pend_q;
 
-  // head and its ring address. One write is outstanding at a time, and the next waits a further
-  // cycle after the response so that its address follows the write index.
-  logic busy_q;
-  logic answered_q;
+  // Writes of the buffered records are issued in order, up to OutDepth unanswered. Responses of
+  // one ID come back in order, so each answers the oldest write.
+  logic [OutLevelW-1:0] issued_q;
+  logic [OutLevelW-1:0] skip_q;
+  logic moved_q;
+  logic [OutPtrW-1:0] issue_ptr;
+  logic [IndexBitsW-1:0] issue_index;
+  logic [RingIdxW-1:0] wr_index_q;
+  logic counted;
+  logic lost_now;
   logic [IndexBitsW:0] addr_low_q;
   logic [HighW-1:0] addr_high_q;
   logic [HighW-1:0] addr_carry_q;
-  logic [RingIdxW-1:0] wr_index_q;
   stored_t head;
 
-  assign head = out_q[out_rd_ptr_q];
-  assign head_valid = out_level_q != '0 && !busy_q;
+  assign issue_ptr = out_rd_ptr_q + OutPtrW'(issued_q);
+  assign issue_index = wr_index_q[IndexBitsW-1:0] + IndexBitsW'(issued_q);
+
+  // no write starts in the cycle of a response, nor while answers of rewritten writes are owed,
+  // nor in the cycle after the issue index moved, while its address is still computed
+  assign head_valid = out_level_q != issued_q && issued_q != OutLevelW'(OutDepth) && skip_q == '0
+      && !moved_q && !resp_valid;
+  assign head = out_q[issue_ptr];
   assign head_beats = {
     head.word3,
     head.word2,
@@ -305,7 +317,7 @@ module ykp_rpt_cell
   };
 
   logic [IndexBitsW-1:0] ring_offset;
-  assign ring_offset = wr_index_q[IndexBitsW-1:0] & ring_mask_q[IndexBitsW-1:0];
+  assign ring_offset = issue_index & ring_mask_q[IndexBitsW-1:0];
 
   always_ff @(posedge clk) begin
     addr_low_q   <= {1'b0, ring_base[RecordShift+:IndexBitsW]} + (IndexBitsW + 1)'(ring_offset);
@@ -313,29 +325,40 @@ module ykp_rpt_cell
     addr_carry_q <= ring_base[AxiAddrW-1-:HighW] + HighW'(1);
   end
 
-  // write response: an error leaves the write index, so the next record takes the same slot.
-  // The loss reaches the ring count from the registered error pulse.
-  assign lost = axi_error;
+  // An error loses the oldest record and leaves the write index. The writes issued behind it went
+  // to the slots after it, so their answers are skipped and their records are written again from
+  // the failed slot once every answer is in.
+  assign counted  = resp_valid && skip_q == '0;
+  assign retire  = counted;
+  assign lost_now = counted && !resp_ok;
+  assign lost     = axi_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_q <= 1'b0;
-      answered_q <= 1'b0;
+      issued_q <= '0;
+      skip_q <= '0;
+      moved_q <= 1'b0;
       wr_index_q <= '0;
       written <= 1'b0;
       axi_error <= 1'b0;
     end else begin
-      answered_q <= resp_valid;
-      if (pop) busy_q <= 1'b1;
-      else if (answered_q) busy_q <= 1'b0;
-      if (resp_valid && resp_ok) wr_index_q <= wr_index_q + RingIdxW'(1);
-      written   <= resp_valid && resp_ok;
-      axi_error <= resp_valid && !resp_ok;
+      moved_q <= pop || lost_now;
+      if (resp_valid && skip_q != '0) skip_q <= skip_q - OutLevelW'(1);
+      if (lost_now) begin
+        issued_q <= '0;
+        skip_q   <= issued_q - OutLevelW'(1);
+      end else begin
+        issued_q <= issued_q + OutLevelW'(pop) - OutLevelW'(counted);
+      end
+      if (counted && resp_ok) wr_index_q <= wr_index_q + RingIdxW'(1);
+      written   <= counted && resp_ok;
+      axi_error <= lost_now;
     end
   end
 
   assign wr_index = wr_index_q;
-  assign pending  = in_valid != '0 || accept_index_q != wr_index_q + lost_index_q || drop_pend_q;
+  assign pending  = in_valid != '0 || accept_index_q != wr_index_q + lost_index_q || drop_pend_q
+      || skip_q != '0;
 
   // record bits that no record type uses are not stored
   logic unused_bits;

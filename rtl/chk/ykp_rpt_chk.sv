@@ -2,7 +2,7 @@ module ykp_rpt_chk
   import ykp_pkg::*;
 #(
     parameter int unsigned QueueRamDepth = 64,
-    parameter int unsigned QueueOutDepth = 2,
+    parameter int unsigned QueueOutDepth = 4,
     parameter int unsigned QueueDepth = QueueRamDepth + QueueOutDepth
 ) (
     input logic clk,
@@ -149,12 +149,21 @@ module ykp_rpt_chk
   ap_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_accept |-> outstanding_q[axi_bid] != '0);
 
-  // records: sequence, overflow flag and accounting per cell
+  // first cycle of each write address
+  logic aw_wait_q;
+  logic aw_new;
+  assign aw_new = axi_awvalid && !aw_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) aw_wait_q <= 1'b0;
+    else aw_wait_q <= axi_awvalid && !axi_awready;
+  end
+
+  // records: the response that counts for each record follows the rule of the interface
+  // specification. An error response counts and loses its record; the writes issued up to the cycle
+  // of that response are rewritten, and their own responses are skipped.
   logic [NumCells-1:0][SeqW-1:0] produced_q;
-  logic [NumCells-1:0][SeqW-1:0] answered_q;
-  logic [NumCells-1:0][SeqW-1:0] okay_q;
   logic [NumCells-1:0][SeqW-1:0] drops_q;
-  logic [NumCells-1:0][SeqW-1:0] last_seq_q;
   cell_t w_cell;
   logic [SeqW-1:0] w_seq;
 
@@ -164,30 +173,15 @@ module ykp_rpt_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       produced_q <= '0;
-      answered_q <= '0;
-      okay_q <= '0;
       drops_q <= '0;
-      last_seq_q <= '1;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         produced_q[c] <= produced_q[c] + SeqW'(det_valid && det_cell == cell_t'(c))
             + SeqW'(host_valid && host_ready && host_cell == cell_t'(c));
-        answered_q[c] <= answered_q[c] + SeqW'(b_accept && axi_bid == cell_t'(c));
-        okay_q[c] <= okay_q[c] + SeqW'(b_accept && axi_bid == cell_t'(c) && axi_bresp == 2'b00);
         drops_q[c] <= drops_q[c] + SeqW'(dropped[c]);
       end
-      if (w_accept && beat_q == '0) last_seq_q[w_cell] <= w_seq;
     end
   end
-
-  ap_seq_increasing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_accept && beat_q == '0 |-> w_seq - last_seq_q[w_cell] != '0
-      && w_seq - last_seq_q[w_cell] < SeqW'(1 << (SeqW - 1)));
-
-  ap_overflow_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_accept && beat_q == '0 |-> axi_wdata[8] == (w_seq != last_seq_q[w_cell] + SeqW'(1)));
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     // sequence numbers follow the order in which records reach the cell
@@ -200,22 +194,90 @@ module ykp_rpt_chk
     ap_seq_order :
     assert property (@(posedge clk) disable iff (!rst_n) intake_seq[c] == intake_count_q);
 
+    // writes of the cell in issue order, with the sequence number and overflow flag of each
+    logic response;
+    logic counted;
+    logic [OutW-1:0] sent_q;
+    logic [OutW-1:0] sent_now;
+    logic [OutW-1:0] skip_q;
+    logic [RingIdxW-1:0] commit_q;
+    logic [SeqW-1:0] answered_q;
+    logic [SeqW-1:0] last_seq_q;
+    logic [2:0] w_head_q;
+    logic [2:0] w_tail_q;
+    logic [7:0][SeqW:0] w_rec_q;
+    logic [SeqW-1:0] resp_seq;
+    logic resp_overflow;
+
+    assign response = b_accept && axi_bid == cell_t'(c);
+    assign counted = response && skip_q == '0;
+    assign sent_now = sent_q + OutW'(aw_new && axi_awid == cell_t'(c));
+    assign resp_seq = w_rec_q[w_head_q][SeqW-1:0];
+    assign resp_overflow = w_rec_q[w_head_q][SeqW];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sent_q <= '0;
+        skip_q <= '0;
+        commit_q <= '0;
+        answered_q <= '0;
+        last_seq_q <= '1;
+        w_head_q <= '0;
+        w_tail_q <= '0;
+      end else begin
+        sent_q <= sent_now - OutW'(response);
+        if (counted && axi_bresp != 2'b00) skip_q <= sent_now - OutW'(1);
+        else if (response && skip_q != '0) skip_q <= skip_q - OutW'(1);
+        if (counted && axi_bresp == 2'b00) commit_q <= commit_q + RingIdxW'(1);
+        if (counted) begin
+          answered_q <= answered_q + SeqW'(1);
+          last_seq_q <= resp_seq;
+        end
+        if (w_accept && beat_q == '0 && w_cell == cell_t'(c)) w_tail_q <= w_tail_q + 3'd1;
+        if (response) w_head_q <= w_head_q + 3'd1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (w_accept && beat_q == '0 && w_cell == cell_t'(c)) begin
+        w_rec_q[w_tail_q] <= {axi_wdata[8], w_seq};
+      end
+    end
+
+    ap_response_data :
+    assert property (@(posedge clk) disable iff (!rst_n) response |-> w_head_q != w_tail_q);
+
+    ap_seq_increasing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        counted |-> resp_seq - last_seq_q != '0 && resp_seq - last_seq_q < SeqW'(1 << (SeqW - 1)));
+
+    ap_overflow_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        counted |-> resp_overflow == (resp_seq != last_seq_q + SeqW'(1)));
+
     ap_nothing_lost :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !wr_pending[c] |-> produced_q[c] == answered_q[c] + drops_q[c] + SeqW'(dropped[c]));
+        !wr_pending[c] |-> produced_q[c] == answered_q + drops_q[c] + SeqW'(dropped[c]));
 
-    // the write index counts successful writes, and every write goes to the slot it names
+    // the write index counts the successful writes that count, and every write goes to the slot
+    // after those already issued
     ap_wr_index :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_index[c] == okay_q[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) wr_index[c] == commit_q);
 
     logic [RingIdxW-1:0] slot_index;
     logic [AxiAddrW-1:0] slot_offset;
-    assign slot_index  = wr_index[c] & ~({RingIdxW{1'b1}} << ring_log2[c]);
+    assign slot_index  = (commit_q + RingIdxW'(sent_q)) & ~({RingIdxW{1'b1}} << ring_log2[c]);
     assign slot_offset = AxiAddrW'(slot_index) << 5;
 
     ap_write_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
-        axi_awvalid && axi_awid == cell_t'(c) |-> axi_awaddr == ring_base[c] + slot_offset);
+        aw_new && axi_awid == cell_t'(c)
+        |-> skip_q == '0 && axi_awaddr == ring_base[c] + slot_offset);
+
+    ap_written_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        written[c] == $past(counted && axi_bresp == 2'b00)
+        && axi_error[c] == $past(counted && axi_bresp != 2'b00));
 
     ap_abort_summary :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,7 +318,7 @@ module ykp_rpt_chk
     assert property (@(posedge clk) disable iff (!rst_n) drop_total[c] <= 2'd2);
 
     ap_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n) outstanding_q[c] <= OutW'(1));
+    assert property (@(posedge clk) disable iff (!rst_n) sent_q <= OutW'(QueueOutDepth));
   end
 
 endmodule
