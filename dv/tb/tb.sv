@@ -373,6 +373,8 @@ module tb;
     CmdStream,
     CmdWait,
     CmdAbort,
+    CmdAbortQueued,
+    CmdAbortRunning,
     CmdRing
   } cmd_kind_e;
 
@@ -527,6 +529,18 @@ module tb;
         fields = $sscanf(text, "ABORT %d %d", address, count) == 2 ? 1 : 0;
         command.address = address;
         command.count = count;
+      end else if (keyword == "ABORTQ") begin
+        // ABORTQ cell timeout: abort once a transform job of the cell waits behind the other cell's
+        command.kind = CmdAbortQueued;
+        fields = $sscanf(text, "ABORTQ %d %d", address, count) == 2 ? 1 : 0;
+        command.address = address;
+        command.count = count;
+      end else if (keyword == "ABORTR") begin
+        // ABORTR cell timeout: abort as the transform starts a job of the cell
+        command.kind = CmdAbortRunning;
+        fields = $sscanf(text, "ABORTR %d %d", address, count) == 2 ? 1 : 0;
+        command.address = address;
+        command.count = count;
       end else if (keyword == "RING") begin
         // RING cell base log2 first count: new descriptor ring after an abort
         logic [39:0] base;
@@ -604,6 +618,9 @@ module tb;
       end else if (keyword == "WRITES_OUTSTANDING") begin
         fields = $sscanf(text, "WRITES_OUTSTANDING %d", value) == 1;
         scoreboard.writes_allowed = value;
+      end else if (keyword == "ERROR_BEHIND") begin
+        fields = $sscanf(text, "ERROR_BEHIND %d", value) == 1;
+        scoreboard.errors_behind = value;
       end else if (keyword == "WERR") begin
         fields = $sscanf(text, "WERR %h %h", address, resp) == 2;
         if (fields) u_mem.add_write_error(address, resp);
@@ -632,6 +649,8 @@ module tb;
       end
       CmdWait: wait_cycles(command.count);
       CmdAbort: abort_in_flight(command.address, command.count);
+      CmdAbortQueued: abort_fft_job(command.address, command.count, 0);
+      CmdAbortRunning: abort_fft_job(command.address, command.count, 1);
       CmdRing:
       new_ring(command.address, {command.data, 8'h00}, command.mask[15:0], command.mask[31:16],
                command.count);
@@ -662,6 +681,47 @@ module tb;
     $display("[%0d] cell %0d abort seen complete by polling", cycle, cell_id);
     check_equal($sformatf("cell %0d CTRL after the abort", cell_id), data, 0);
     reg_expect(CellBase[cell_id] + RegStatus, 0, 32'h0000_0003, "after the abort");
+    reg_expect(CellBase[cell_id] + RegIrqStatus, 32'h40, 32'h0000_0040, "abort done");
+  endtask
+
+  // A job of the cell waits in the forward FFT's queue while the transform reads a job of the other
+  // cell. The trigger looks into the transform, as no port shows its queue.
+  function automatic bit fft_queued_behind(int cell_id);
+    return !u_dut.u_fft.u_queue.queue_empty[cell_id] && u_dut.u_fft.seq_q != 0 &&
+        u_dut.u_fft.job_q.cell_id != 1'(cell_id);
+  endfunction
+
+  // the transform has just started a job of the cell, while it still writes the other cell's
+  function automatic bit fft_started(int cell_id);
+    return u_dut.u_fft.seq_q != 0 && u_dut.u_fft.job_q.cell_id == 1'(cell_id) &&
+        u_dut.u_fft.antenna_q == 0 && u_dut.u_fft.open_jobs == 2 &&
+        u_dut.u_fft.wctx_q.cell_id != 1'(cell_id);
+  endfunction
+
+  // abort with a transform job of the cell queued behind the other cell's, or as a job of the cell
+  // starts, then wait for completion
+  task automatic abort_fft_job(int cell_id, longint unsigned timeout, bit running);
+    logic [31:0] data;
+    longint unsigned start = cycle;
+    while (!(running ? fft_started(cell_id) : fft_queued_behind(cell_id)) && cycle - start < timeout &&
+           !stop_threads)
+      @(posedge clk);
+    if (stop_threads) return;
+    check_true($sformatf("cell %0d: a transform job %s when the abort is written", cell_id,
+                         running ? "just started" : "queued behind the other cell's"),
+               running ? fft_started(cell_id) : fft_queued_behind(cell_id));
+    $display("[%0d] cell %0d abort written with a transform job %s, %0d writes outstanding", cycle,
+             cell_id, running ? "just started" : "queued behind the other cell's",
+             u_dut.u_perf_mon.writes_out[cell_id]);
+    reg_write(CellBase[cell_id] + RegCtrl, 32'h2);
+    start = cycle;
+    do begin
+      wait_cycles(16);
+      reg_read(CellBase[cell_id] + RegCtrl, data);
+    end while (data[1] && cycle - start < timeout && !stop_threads);
+    $display("[%0d] cell %0d abort seen complete by polling", cycle, cell_id);
+    check_equal($sformatf("cell %0d CTRL after the abort", cell_id), data, 0);
+    reg_expect(CellBase[cell_id] + RegStatus, 0, 32'h0000_0073, "after the abort");
     reg_expect(CellBase[cell_id] + RegIrqStatus, 32'h40, 32'h0000_0040, "abort done");
   endtask
 
@@ -1496,6 +1556,7 @@ module tb;
     int unsigned ready_percent;
     int unsigned valid_percent;
     int unsigned latency;
+    int unsigned latency_min;
 
     // the models set themselves up at time 0 first
     #1;
@@ -1508,6 +1569,7 @@ module tb;
     if (!$value$plusargs("axi_ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("axi_valid=%d", valid_percent)) valid_percent = 80;
     if (!$value$plusargs("axi_latency=%d", latency)) latency = 40;
+    if (!$value$plusargs("axi_latency_min=%d", latency_min)) latency_min = 0;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     scoreboard.verbose = verbose;
     cycles_limit = 0;
@@ -1521,9 +1583,9 @@ module tb;
       rring_hi[c] = 0;
       cnt_dropped_written[c] = 0;
     end
-    u_mem.configure(seed, ready_percent, valid_percent, latency);
-    $display("test %s, seed %0d, AXI ready %0d%%, valid %0d%%, latency up to %0d", test_name, seed,
-             ready_percent, valid_percent, latency);
+    u_mem.configure(seed, ready_percent, valid_percent, latency, latency_min);
+    $display("test %s, seed %0d, AXI ready %0d%%, valid %0d%%, latency %0d to %0d", test_name, seed,
+             ready_percent, valid_percent, latency_min > latency ? latency : latency_min, latency);
 
     case (test_name)
       "case": test_case();

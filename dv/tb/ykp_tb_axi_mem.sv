@@ -82,6 +82,7 @@ module ykp_tb_axi_mem (
   int unsigned ready_chance;
   int unsigned valid_chance;
   int unsigned latency_max;
+  int unsigned latency_min;
   ykp_tb_rng rng;
 
   // channel state
@@ -100,6 +101,7 @@ module ykp_tb_axi_mem (
     ready_chance = 70;
     valid_chance = 80;
     latency_max = 40;
+    latency_min = 0;
     rng = new(1);
     arready = 1'b0;
     rvalid = 1'b0;
@@ -116,11 +118,17 @@ module ykp_tb_axi_mem (
   end
 
   function automatic void configure(int unsigned seed, int unsigned ready_percent,
-                                    int unsigned valid_percent, int unsigned latency);
+                                    int unsigned valid_percent, int unsigned latency,
+                                    int unsigned latency_floor = 0);
     rng = new(seed);
     ready_chance = ready_percent;
     valid_chance = valid_percent;
     latency_max = latency;
+    latency_min = latency_floor > latency ? latency : latency_floor;
+  endfunction
+
+  function automatic longint unsigned delay();
+    return latency_min + rng.below(latency_max - latency_min + 1);
   endfunction
 
   function automatic void clear_state();
@@ -278,7 +286,7 @@ module ykp_tb_axi_mem (
       burst.id = arid;
       burst.address = araddr;
       burst.beats = int'(arlen) + 1;
-      burst.due = cycle + rng.below(latency_max + 1);
+      burst.due = cycle + delay();
       burst.resp = error_for(araddr, burst.beats, 0);
       read_queue[arid].push_back(burst);
       reads_outstanding++;
@@ -356,7 +364,7 @@ module ykp_tb_axi_mem (
                    response.head.beats - 1
                    ));
       end
-      response.head.due = cycle + rng.below(latency_max + 1);
+      response.head.due = cycle + delay();
       b_queue[response.head.id].push_back(response);
     end
     awready <= write_count() < MaxWrites && rng.percent(ready_chance);

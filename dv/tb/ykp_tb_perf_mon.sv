@@ -226,6 +226,10 @@ module ykp_tb_perf_mon
   rec_t w_record;
   int unsigned w_beat;
   int unsigned w_count[Cells];
+  // highest sequence number written per cell; a record written again after an error response is
+  // taken only once
+  bit w_seen[Cells];
+  logic [15:0] w_last_seq[Cells];
   int unsigned occasion_records[Cells];
   int unsigned patched[Cells];
   int unsigned absent[Cells];
@@ -247,6 +251,7 @@ module ykp_tb_perf_mon
       last_response[c] = 0;
       abort_open[c] = 0;
       w_count[c] = 0;
+      w_seen[c] = 0;
       was_eligible[c] = 0;
       join_open[c] = 0;
       third_pending_key[c].delete();
@@ -749,6 +754,14 @@ module ykp_tb_perf_mon
     w_count[c]++;
   endfunction
 
+  function automatic bit first_write(int c, logic [15:0] seq);
+    if (w_seen[c] && (seq - w_last_seq[c]) >= 16'h8000) return 0;
+    if (w_seen[c] && seq == w_last_seq[c]) return 0;
+    w_seen[c] = 1;
+    w_last_seq[c] = seq;
+    return 1;
+  endfunction
+
   // abort of a cell may start once it has a read and a write outstanding and an item in the IFFT
   function automatic bit abort_ready(int c);
     return reads_out[c] != 0 && writes_out[c] != 0 && cycle - last_item_cycle[c] < 512 &&
@@ -986,7 +999,7 @@ module ykp_tb_perf_mon
         if (w_beat < ykp_tb_pkg::RecWords) w_record[w_beat] = wdata;
         w_beat++;
         if (wlast) begin
-          if (enabled) begin
+          if (enabled && first_write(int'(w_record[0][9]), w_record[0][31:16])) begin
             if (w_record[0][7:0] == 8'd1 || w_record[0][7:0] == 8'd2)
               occasion_records[w_record[0][9]]++;
             patch_expected(int'(w_record[0][9]), w_record);

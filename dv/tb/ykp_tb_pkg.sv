@@ -132,6 +132,11 @@ package ykp_tb_pkg;
     // at most this many record writes of a cell without their response, 0 for no check
     int unsigned writes_allowed;
 
+    // every error response that counts has at least this many writes of its cell raised behind
+    // it, and at least one such response arrives; 0 for no check
+    int unsigned errors_behind;
+    int unsigned errors_behind_seen;
+
     // records of an aborted tag must not be answered from this cycle on, 0 for no check
     longint unsigned stale_from[NumCells];
     logic [7:0] stale_tag[NumCells];
@@ -141,6 +146,8 @@ package ykp_tb_pkg;
       verbose = 0;
       free_order = 0;
       writes_allowed = 0;
+      errors_behind = 0;
+      errors_behind_seen = 0;
       foreach (stale_from[c]) stale_from[c] = 0;
       latency_bound = 0;
       stream_start = 0;
@@ -480,6 +487,9 @@ package ykp_tb_pkg;
       end
       if (latency_count != 0)
         $display("latency: %0d records, largest %0d cycles", latency_count, latency_max);
+      if (errors_behind != 0)
+        check_true($sformatf("%0d error responses with writes behind them", errors_behind_seen),
+                   errors_behind_seen != 0);
     endfunction
   endclass
 

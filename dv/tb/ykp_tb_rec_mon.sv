@@ -43,13 +43,21 @@ module ykp_tb_rec_mon (
   pending_t wait_b[2][$];
   int unsigned responses[2];
   int unsigned outstanding[2];
+  int unsigned sent[2];
+  int unsigned skip[2];
+  int unsigned rewritten[2];
+  bit aw_wait;
 
   initial begin
     w_beat = 0;
-    responses[0] = 0;
-    responses[1] = 0;
-    outstanding[0] = 0;
-    outstanding[1] = 0;
+    aw_wait = 0;
+    for (int id = 0; id < 2; id++) begin
+      responses[id] = 0;
+      outstanding[id] = 0;
+      sent[id] = 0;
+      skip[id] = 0;
+      rewritten[id] = 0;
+    end
   end
 
   always @(posedge clk) begin
@@ -59,10 +67,17 @@ module ykp_tb_rec_mon (
       w_count_queue.delete();
       wait_b[0].delete();
       wait_b[1].delete();
-      outstanding[0] = 0;
-      outstanding[1] = 0;
+      for (int id = 0; id < 2; id++) begin
+        outstanding[id] = 0;
+        sent[id] = 0;
+        skip[id] = 0;
+      end
       w_beat = 0;
+      aw_wait = 0;
     end else begin
+      // writes whose address has been raised, up to and including this cycle
+      if (awvalid && !aw_wait) sent[awid]++;
+      aw_wait = awvalid && !awready;
       if (awvalid && awready) begin
         head_t head;
         head.id = awid;
@@ -95,6 +110,8 @@ module ykp_tb_rec_mon (
       end
       if (awvalid && awready) outstanding[awid]++;
       if (bvalid && bready && outstanding[bid] != 0) outstanding[bid]--;
+      // An error response loses its record, and the writes of the cell raised up to that cycle
+      // are written again from its slot, so their own responses do not count.
       if (bvalid && bready) begin
         if (wait_b[bid].size() == 0) begin
           check_fail($sformatf("B: response on ID %0d with no write complete", bid));
@@ -102,10 +119,29 @@ module ykp_tb_rec_mon (
           pending_t pending;
           pending = wait_b[bid].pop_front();
           responses[bid]++;
-          if (scoreboard != null)
-            scoreboard.record_written(int'(bid), longint'(pending.address), pending.rec,
-                                      bresp != 2'b00, cycle);
+          if (skip[bid] != 0) begin
+            skip[bid]--;
+            rewritten[bid]++;
+            $display("[%0d] cell %0d response to the write of seq %0d at 0x%0h skipped, the record is written again",
+                     cycle, bid, pending.rec[0][31:16], pending.address);
+          end else begin
+            if (bresp != 2'b00) begin
+              skip[bid] = sent[bid] - 1;
+              $display("[%0d] cell %0d error response with %0d writes raised behind it", cycle, bid,
+                       skip[bid]);
+              if (scoreboard != null && scoreboard.errors_behind != 0) begin
+                scoreboard.errors_behind_seen++;
+                if (skip[bid] < scoreboard.errors_behind)
+                  check_fail($sformatf("cell %0d error response with %0d writes behind it, at least %0d wanted",
+                                       bid, skip[bid], scoreboard.errors_behind));
+              end
+            end
+            if (scoreboard != null)
+              scoreboard.record_written(int'(bid), longint'(pending.address), pending.rec,
+                                        bresp != 2'b00, cycle);
+          end
         end
+        if (sent[bid] != 0) sent[bid]--;
       end
     end
   end
