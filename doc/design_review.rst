@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. Rows DR-17 to DR-22 come from a second reading of the plan against the requirements, in which nothing was run; each was then tried on the design, and the fix column says whether the design already handled it. Rows DR-23 to DR-33 come from the review of the changed plan (forward FFT scaling, window guard register, sidelobe rule by distance, capture and abort bookkeeping, front-end arithmetic), with two found while the change was built. The last column names the test or run that covers the row, or says that none does yet.
+The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. Rows DR-17 to DR-22 come from a second reading of the plan against the requirements, in which nothing was run; each was then tried on the design, and the fix column says whether the design already handled it. Rows DR-23 to DR-33 come from the review of the changed plan (forward FFT scaling, window guard register, sidelobe rule by distance, capture and abort bookkeeping, front-end arithmetic), with two found while the change was built. Rows DR-34 and DR-35 record two later changes to the architecture, the abort of the forward FFT's queued work and several report writes in flight, each with the case that showed the need for it. The last column names the test or run that covers the row, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +110,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR-20
      - Second reading: abort with records waiting in the cell's report queue while the other cell holds the write channel. Abort-done must mean that no access for old work follows. The queued records were already covered by the completion condition, but a transform still owed by an aborted two-repetition capture could run after abort-done.
      - medium
-     - Abort also waits until no transform of the cell is owed. The bound counts from the latest of the abort write, the cell's last AXI response and the end of its last forward transform.
+     - Abort also waits until no transform of the cell is owed. The bound counts from the latest of the abort write, the cell's last AXI response and the end of its last forward transform (changed by DR-34).
      - top-level tests ``abort_queued``, ``owed_abort``, ``perf_abort``
    * - DR-21
      - Second reading: cell B at 64 roots with an occasion every millisecond needs a fifth live descriptor, which would overwrite a root list still in use.
@@ -120,7 +120,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR-22
      - Second reading: ring wrapped, writes to slots 5 and 6 outstanding, slot 5 answered with an error. With several writes outstanding the write index passed slot 5 and software read the previous lap's record there.
      - high
-     - One report write outstanding per cell. After an error response the write index stays, the record is counted as lost and the next record goes to the same slot.
+     - One report write outstanding per cell. After an error response the write index stays, the record is counted as lost and the next record goes to the same slot. DR-35 replaces this with a rule for several writes in flight.
      - top-level tests ``rpt_error``, ``err_axi``
    * - DR-23
      - Changed plan: the halving stages of the forward FFT spread evenly. A clean long preamble (root 256 or 583, delay 100, 20 dB) grows almost coherently in the first stages and clips at 1.52 times full scale, so its peak power is 0.8 to 1.1 dB low. 31 of 5,028 root and delay cases clip.
@@ -177,3 +177,13 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - Not shared: each halfband stage keeps its constant multipliers, with the products split into partial products over two stages. The front-end section states the reason.
      - synthesis of the front end (``make synth TOP=ykp_fe``)
+   * - DR-34
+     - An abort of a cell whose transform jobs wait in the forward FFT behind the other cell's. The FFT has no abort, so every queued job of the cell is still transformed and then discarded. With seven 1,024-point jobs ahead of the cell's last one (4,178 cycles each), abort done comes about 35,000 cycles after the abort write, and the stated bound hides this by counting from the end of the cell's last transform.
+     - medium
+     - The FFT keeps its queue per cell and drops the queued jobs of an aborting cell at once, each reported as done so that the scheduler frees its half. Only a transform already running completes and is discarded. The bound is 6,144 cycles from the later of the abort write and the cell's last AXI response.
+     - top-level tests ``perf_abort_queued`` (job queued behind the other cell's) and ``perf_abort_running`` (abort as the cell's job starts behind the other cell's); formal ``ykp_host_abort``
+   * - DR-35
+     - One record write outstanding per cell makes the report writer a one-request-at-a-time machine. At a memory latency of L cycles a cell writes one record about every L + 10 cycles. A root with 64 detections takes about 65,000 cycles to write at a latency of 1,000 cycles, and at a few hundred cycles a root with 64 detections, its summary and the records that follow overflow the 66-record report queue and are dropped.
+     - medium
+     - Up to four record writes outstanding per cell, to consecutive slots from ``RRING_WR``, with responses in order by ID. An error response loses its record and leaves ``RRING_WR``. The writes behind it are answered but not counted and their records are written again from the failed slot, so the index never passes a slot not written OKAY and no slot below it is stale. The queue holds 68 records, counted until their write is answered.
+     - top-level tests ``rpt_latency_64`` (64 detections at a latency of 1,000 cycles), ``rpt_error_window`` (error on the second of four writes outstanding) and ``rpt_error``; formal ``ykp_rpt_seq``

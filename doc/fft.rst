@@ -68,19 +68,21 @@ Read data appears on ``rdata`` exactly ``SmemRdLat`` (2) cycles after the cycle 
 Forward FFT
 ~~~~~~~~~~~
 
-Jobs arrive from the front end on ``ykp_fft_job_if``, one valid and ready pair per cell. Each cell has a queue of four jobs, and ``ready`` of a cell is high whenever its queue has room, whatever ``valid`` is. A job is accepted in a cycle where ``valid`` and ``ready`` are both high. A job names a half in TRANSFORM and carries, for each antenna, the block peak and the energy length (``energy_len``), which is the bit length of the block energy that the front end measures beside the block peak. It may be offered in the same cycle as the ``fe_done`` request that puts its half in TRANSFORM, because the first read of a job comes at least three cycles after its acceptance.
+Jobs arrive from the front end on ``ykp_fft_job_if``, one valid and ready pair per cell, with the cell's abort (``cell_abort``). Each cell has a queue of four jobs, and ``ready`` of a cell is high whenever its queue has room, whatever ``valid`` is. A job is accepted in a cycle where ``valid`` and ``ready`` are both high. A job names a half in TRANSFORM and carries, for each antenna, the block peak and the energy length (``energy_len``), which is the bit length of the block energy that the front end measures beside the block peak. It may be offered in the same cycle as the ``fe_done`` request that puts its half in TRANSFORM, because the first read of a job comes at least three cycles after its acceptance.
 
 When the transform is free to start a job, it takes the head of one queue:
 
-* If only one cell has a job, that cell.
+* If only one cell has a job and no abort, that cell.
 * Otherwise, if exactly one of the two cells has ``corr_busy`` low, that cell.
 * Otherwise the cell whose head job was accepted first. Jobs of both cells accepted in one cycle count cell 0 as first.
 
 A job is started only while fewer than two jobs are started and not yet reported on ``ykp_fft_done_if``, so a scheduler that holds ``done.ready`` low stalls the transform after two jobs.
 
+While ``job.cell_abort`` of a cell is high, its queue is never chosen to start a job. Instead its head job is dropped, one per cycle: it leaves the queue and reports at once as if its spectra were stored, with ``half.fft_done`` for its half and a result record with every exponent zero. The scheduler frees the half as it frees the half of any transform that ends after its occasion, so the dropped jobs of an abort leave the queue and free their halves within a few cycles. A drop waits for a cycle in which no transform ends, and for room in the result queue, which holds four records (two of started jobs and the rest of dropped ones). A transform of the cell that has started is not stopped: it completes and reports as usual, and the scheduler discards it.
+
 The four antennas of a job are transformed in order 0, 1, 2, 3. For antenna a the unit reads bank a mod 2, words 512·(a div 2) to 512·(a div 2) + M/2 − 1, one word every second cycle, and feeds the two samples of each word (low half first) to the core in consecutive cycles. The spectrum is written back to the same words of the same bank. An antenna is started only when the previous antenna on its bank has written its last word. This lets each bank see only reads or only writes at any time, and it overlaps the read of antenna a + 1 with the write of antenna a. In steady state antennas start 1,024 and 1,070 cycles apart in turn at M = 1,024 (4,188 cycles per job) and 262 and 287 cycles apart at M = 256. A job starts as soon as the previous job has read its last word, so jobs overlap. When the banks are free, the spectra of a 1,024-point job are complete about 5,200 cycles after the job starts. A 256-point job that follows a 1,024-point job waits until the last 1,024-point block has left the first stage pair of the core, about 780 cycles more.
 
-After the last word of antenna 3 is written, the unit pulses ``half.fft_done`` for the half for one cycle. In the same cycle the result record enters a two-entry queue towards the scheduler. ``done.valid`` is high while the queue holds a record, and ``done.done`` carries the cell, slot, half, repetition and the four block exponents (``exponent[a]`` for antenna a). The record stays stable until ``done.ready`` takes it. The FFT does not look at the state of the half again, and it has no abort: a job that has been accepted always completes.
+After the last word of antenna 3 is written, the unit pulses ``half.fft_done`` for the half for one cycle. In the same cycle the result record enters the result queue towards the scheduler. ``done.valid`` is high while the queue holds a record, and ``done.done`` carries the cell, slot, half, repetition and the four block exponents (``exponent[a]`` for antenna a). The record stays stable until ``done.ready`` takes it. The FFT does not look at the state of the half again. A job that has started always completes.
 
 The unit raises ``stat.sat`` of the job's cell (``ykp_fft_stat_if``) for one cycle for every antenna block in which a value saturated (see below), in the cycle in which the block's last word is written. For antenna 3 this is the cycle of ``half.fft_done``. ``stat.sat`` is low in every other cycle and during reset. The host counts these pulses in ``CNT_FFT_SAT``.
 

@@ -112,7 +112,7 @@ Lane L carries cell L/2 and the antennas 2(L mod 2) and 2(L mod 2)+1, time-share
 AXI master
 ----------
 
-Every AXI transfer is a naturally aligned INCR burst of 64-bit beats (``axsize`` 3) with ``axlock`` 0, ``axcache`` 4'b0011, ``axprot`` 3'b000 and ``axqos`` 0. The ID is the cell. Reads fetch descriptors (``arlen`` 17, 18 beats). Writes store records (``awlen`` 3, four beats, ``wstrb`` all ones). A cell has at most one descriptor read and at most one record write outstanding. Write data follows the order of the write addresses, and ``awvalid`` of a burst is never later than its first ``wvalid``. A read response other than OKAY disables the cell, and a write response other than OKAY loses that record (see Errors).
+Every AXI transfer is a naturally aligned INCR burst of 64-bit beats (``axsize`` 3) with ``axlock`` 0, ``axcache`` 4'b0011, ``axprot`` 3'b000 and ``axqos`` 0. The ID is the cell. Reads fetch descriptors (``arlen`` 17, 18 beats). Writes store records (``awlen`` 3, four beats, ``wstrb`` all ones). A cell has at most one descriptor read and at most four record writes outstanding. Write data follows the order of the write addresses, and ``awvalid`` of a burst is never later than its first ``wvalid``. A read response other than OKAY disables the cell, and a write response other than OKAY loses that record (see Report ring).
 
 Both cells' reads share the AR channel and both cells' writes share the AW and W channels. Between the cells the order of bursts is free (the block arbitrates round robin); within a cell, records are written in sequence order.
 
@@ -380,9 +380,42 @@ Every occasion taken for capture ends with exactly one summary record. A cell ke
 Report ring
 -----------
 
-The report ring of a cell holds 2^``RRING_LOG2`` records of 32 bytes at ``RRING_BASE``, which must be 32-byte aligned. Record index i is at ``RRING_BASE`` + 32 × (i mod 2^``RRING_LOG2``). Each record is written to the slot of index ``RRING_WR``, and ``RRING_WR`` advances by one when its OKAY write response arrives, so software never sees a record before it is in memory and the slots up to ``RRING_WR`` hold the records in sequence order. The ring is full when ``RRING_WR`` plus the records accepted and not yet written minus ``RRING_RD`` (modulo 2^16) equals its size. A write of ``RRING_RD`` is seen by the full test from the second cycle after its access phase, and records tested earlier see the old value.
+The report ring of a cell holds 2^``RRING_LOG2`` records of 32 bytes at ``RRING_BASE``, which must be 32-byte aligned. Record index i is at ``RRING_BASE`` + 32 × (i mod 2^``RRING_LOG2``). The records of a cell are written in sequence order, each to the slot after the one before, so that up to four writes are outstanding at the slots ``RRING_WR`` to ``RRING_WR`` + 3. The responses carry the cell's ID and therefore arrive in the order of the writes. ``RRING_WR`` advances by one with each OKAY response, so software never sees a record before it is in memory and the slots up to ``RRING_WR`` hold the records in sequence order. The ring is full when ``RRING_WR`` plus the records accepted and not yet written minus ``RRING_RD`` (modulo 2^16) equals its size. A write of ``RRING_RD`` is seen by the full test from the second cycle after its access phase, and records tested earlier see the old value.
 
-A write response other than OKAY loses the record in it: ``RRING_WR`` stays where it is, ``CNT_RPT_ERROR`` counts the record, ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set, and the next record of the cell is written to the same slot. A lost record keeps its sequence number, so software sees the loss as a gap in the sequence numbers that neither ``CNT_DROPPED`` nor an overflow flag accounts for. A slot never holds a record of an earlier lap once ``RRING_WR`` has passed it.
+A write response other than OKAY loses the record in it: ``RRING_WR`` stays at the slot of that record, ``CNT_RPT_ERROR`` counts the record, and ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set. The writes of the cell behind it went to the slots after the failed one, so they are written again. These are the writes whose ``awvalid`` was raised before or in the cycle of the error response, because no write of a cell is started in a cycle in which one of its responses is taken. Their own responses, OKAY or not, change no register and set no status bit. Once the last of them has arrived, their records are written again in sequence order from the failed slot on, and no other write of the cell is issued before then. A lost record keeps its sequence number, so software sees the loss as a gap in the sequence numbers that neither ``CNT_DROPPED`` nor an overflow flag accounts for. Every slot below ``RRING_WR`` holds the record that was written there with an OKAY response that counted, and a slot never holds a record of an earlier lap once ``RRING_WR`` has passed it. A slot at or above ``RRING_WR`` can hold a record that will be written again elsewhere, and software must not read it.
+
+For four writes A, B, C and D of a cell outstanding at the slots k to k + 3, the first response other than OKAY decides the outcome:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - responses
+     - record lost
+     - ``RRING_WR`` after the responses
+     - writes again
+   * - all OKAY
+     - none
+     - k + 4
+     - none
+   * - A not OKAY
+     - A
+     - k
+     - B, C and D to k, k + 1 and k + 2
+   * - A OKAY, B not OKAY
+     - B
+     - k + 1
+     - C and D to k + 1 and k + 2
+   * - A and B OKAY, C not OKAY
+     - C
+     - k + 2
+     - D to k + 2
+   * - A, B and C OKAY, D not OKAY
+     - D
+     - k + 3
+     - none
+
+Responses after the first error response among B, C and D do not count, whatever they are. Each write made again is answered and counted like a first write, and ``RRING_WR`` advances with its OKAY response. Responses of the other cell may fall anywhere between these and have no effect on them.
 
 Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. A record that finds the ring full or the cell's report queue full is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. So the sequence numbers that software reads are contiguous once the dropped records and the records lost to write errors are added. The report writer never stalls the detector or the other cell.
 
@@ -538,7 +571,7 @@ Errors
      - cell disabled, descriptor not consumed, other cell unaffected
      - ``STATUS`` bit 2, ``IRQ_STATUS`` bit 2
    * - error response on a report write
-     - record lost, ``RRING_WR`` stays, next record written to the same slot
+     - record lost, ``RRING_WR`` stays, the records behind it written again from the same slot
      - ``CNT_RPT_ERROR``, ``STATUS`` bit 3, ``IRQ_STATUS`` bit 3
    * - ring or report queue full
      - record dropped
@@ -570,7 +603,7 @@ Writing ``CTRL.ENABLE`` to 1 starts descriptor fetch. Writing it to 0 stops furt
 - a descriptor read in flight completes and its descriptor is discarded without a record (``DRING_CONS`` counts it unless the read returned an error);
 - every occasion taken for capture and not yet reported ends with a summary of status aborted, and any capture in progress ends. This includes an occasion that had already finished its processing, whose summary would report status complete, when that summary reaches the report writer after the abort write. Summaries with status expired, incomplete or overrun keep their status;
 - items of the cell that were not yet correlated are dropped, and items already in the correlator finish but are discarded;
-- transforms of the cell already handed to the forward FFT are completed and discarded;
+- transform jobs of the cell that have not started are dropped and their halves freed, and a transform of the cell already running completes and is discarded;
 - records already accepted by the report writer are written.
 
-The abort completes when the cell will make no further access for work from before it: every descriptor slot of the cell is free, so every summary has been produced, the forward FFT, the correlator and the detector hold no work of the cell, the cell's report queue is empty, with the aborted summaries written, and no AXI read or write of the cell is outstanding. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0, ENABLE reads 0 and ``IRQ_STATUS`` bit 6 is set. This happens within 4,096 cycles of the latest of the abort write, the cell's last AXI response and the end of the last forward transform of the cell. A job exists only for a half in TRANSFORM, so at most seven jobs of 4,178 cycles (1,024 points) are ahead of the cell's last one, which therefore ends at most about 35,000 cycles after the abort write. The other cell is never disturbed. Writes to ``CTRL`` other than clearing ENABLE are ignored while an abort is in progress.
+The abort completes when the cell will make no further access for work from before it: every descriptor slot of the cell is free, so every summary has been produced, the forward FFT, the correlator and the detector hold no work of the cell, the cell's report queue is empty, with the aborted summaries written, and no AXI read or write of the cell is outstanding. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0, ENABLE reads 0 and ``IRQ_STATUS`` bit 6 is set. This happens within 6,144 cycles of the later of the abort write and the cell's last AXI response. The bound covers a transform of the cell that is running when the abort is written, which ends at most about 5,300 cycles later (1,024 points, started while the transform ahead of it still writes). The other cell is never disturbed. Writes to ``CTRL`` other than clearing ENABLE are ignored while an abort is in progress.

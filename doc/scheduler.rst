@@ -130,7 +130,7 @@ Records from the detector and the host are registered and reach the cell's intak
 Report queues and the ring full test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each cell has a queue of 66 records, enough for a root with 64 detections, its summary and one error record. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet written or lost. With ``used`` = (records kept since reset) − (records lost to error responses) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. ``used`` is held in a register that is updated every cycle from the kept and lost records and the registered ``RRING_RD``, so a write of ``RRING_RD`` reaches the test in the second cycle after its access phase. The ring mask is registered from ``RRING_LOG2`` as well. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and sets the overflow flag of the cell's next kept record.
+Each cell has a queue of 68 records. A record stays in it until its write is answered, so with four writes outstanding the queue still holds a root with 64 detections and its summary. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet written or lost. With ``used`` = (records kept since reset) − (records lost to error responses) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. ``used`` is held in a register that is updated every cycle from the kept and lost records and the registered ``RRING_RD``, so a write of ``RRING_RD`` reaches the test in the second cycle after its access phase. The ring mask is registered from ``RRING_LOG2`` as well. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and sets the overflow flag of the cell's next kept record.
 
 The queue is built from three parts, in order:
 
@@ -148,10 +148,10 @@ The queue is built from three parts, in order:
      - 64
      - ``ykp_ram_2p`` of 64 words of 219 bits
    * - output buffer
-     - 2
-     - registers fed by reads of the memory, whose head is the record offered to the writer
+     - 4
+     - registers fed by reads of the memory, which hold each record until its write is answered; the oldest record not yet written is offered to the writer
 
-The queue is full when it holds 66 records, counting records in the stage, in the memory, in the output buffer and read from the memory but not yet arrived. The memory is read whenever it holds a record and the output buffer, with the reads in flight, has room. When the memory holds 64 records and is not read, the output buffer is full, so a queue of 66 never overflows the memory. The host waits while a stage holds two records, so a stage never needs a third. A kept record reaches the head of an empty queue five cycles after it reaches the intake.
+The queue is full when it holds 68 records, counting records in the stage, in the memory, in the output buffer and read from the memory but not yet arrived. The memory is read whenever it holds a record and the output buffer, with the reads in flight, has room. When the memory holds 64 records and is not read, the output buffer is full, so a queue of 68 never overflows the memory. The host waits while a stage holds two records, so a stage never needs a third. A kept record reaches the head of an empty queue five cycles after it reaches the intake.
 
 A memory word holds only the bits that some record type uses: the type in 2 bits (types 1 to 3), the overflow flag, the sequence number, subframe and tag, bits [47:0] of word 1 and all of words 2 and 3. The cell number is added when the record is written. Word 1 bits [63:48] are written as zero.
 
@@ -160,12 +160,12 @@ Word 0 of a written record holds the type in [7:0], overflow in [8], cell in [9]
 AXI writes
 ~~~~~~~~~~
 
-One burst is in progress at a time. A burst starts when both the AW and the W channel are idle and a cell has a record at its queue head and no write waiting for a response. When both cells have one, the cell not written last is taken. ``awvalid`` and the first ``wvalid`` rise in the same cycle, and the four beats follow as ``wready`` allows. A record is written at ``RRING_BASE`` + 32 × (``RRING_WR`` mod 2^L). A cell has at most one write waiting for its response, and its next burst can start from the second cycle after that response, when the address has followed the write index. The cells' writes still overlap, so one cell's slow responses never hold the other's records.
+One burst is in progress at a time. A burst starts when both the AW and the W channel are idle and a cell offers a record. A cell offers the oldest record of its output buffer that has not been written when it has fewer than four writes without a response, no response of its own is taken in that cycle, no answer of a write to be made again is owed and its issue index did not move in the previous cycle. When both cells offer one, the cell not written last is taken. ``awvalid`` and the first ``wvalid`` rise in the same cycle, and the four beats follow as ``wready`` allows. The issue index is ``RRING_WR`` plus the writes of the cell without a response, and a record is written at ``RRING_BASE`` + 32 × (issue index mod 2^L). The address is registered from the issue index, which is why a cell waits a cycle after the index moves. The cells' writes overlap, so one cell's slow responses never hold the other's records, and at a latency of L cycles a cell writes about four records every L cycles.
 
 Write responses
 ~~~~~~~~~~~~~~~
 
-An OKAY response advances ``RRING_WR`` of its cell by one and pulses ``ctl.written``. Any other response leaves ``RRING_WR`` where it is, pulses ``ctl.axi_error`` and removes the record from the ring count, so the next record of the cell is written to the same slot. Both pulses come one cycle after the response. ``ctl.wr_pending[c]`` is high while cell c has a record in its intake register or queue, a write without its response, or an owed drop pulse, so the host sees a record as pending from the cycle after the detector pushes it. The host holds an abort of the cell until it is low.
+Responses of a cell answer its writes in order, so each answers the oldest write without a response. An OKAY response advances ``RRING_WR`` of its cell by one, pulses ``ctl.written`` and frees the record's entry in the output buffer. Any other response leaves ``RRING_WR`` where it is, pulses ``ctl.axi_error``, frees the entry and removes the record from the ring count. The other writes of the cell without a response are then owed as skipped answers: the issue index returns to ``RRING_WR``, the next responses of the cell, one per skipped write, change nothing, and when the last of them has arrived the records are written again from the oldest entry on. Both pulses come one cycle after the response. ``ctl.wr_pending[c]`` is high while cell c has a record in its intake register or queue, a write without its response, a skipped answer still owed or an owed drop pulse, so the host sees a record as pending from the cycle after the detector pushes it. The host holds an abort of the cell until it is low.
 
 Checkers and proofs
 -------------------

@@ -88,7 +88,7 @@ Top-level testbench
 
 The testbench ``tb`` (``dv/tb``) holds the block with its ports connected by name, a radio source that plays the lane files at 96 beats per 125 clocks with the streams' skew, an AXI4 memory with seeded random latency and backpressure on all five channels and error responses injected by address, an APB4 host that runs the case's script and reads the report rings as software would, a scoreboard and a cycle watchdog. The memory, radio and host reset with ``rst_n``. Concurrent assertions check the AXI handshakes, burst attributes, alignment and quiet outputs in reset. The scoreboard compares every written record of each cell, in order and bit for bit under the model's masks, and checks that sequence numbers are contiguous once drops are counted. The block starts every test from a random two-state value in every register, drawn from the seed.
 
-The interface specification leaves the order of records of different occasions of a cell free. With ``ORDER FREE`` in ``run.txt`` the scoreboard matches each record with the first unseen expected record of its occasion (subframe and tag) and checks its sequence number for contiguity only, so it still finds a record of an occasion after that occasion's summary. Each record is expected at the ring slot of ``RRING_WR``, which only an OKAY response advances, and every slot that software reads between ``RRING_RD`` and ``RRING_WR`` must hold the record written there in the current lap. An injected write error answers one burst, named by address (``WERR``) or by the count of the cell's bursts (``WERRN``), and ``WRITES_OUTSTANDING 1`` checks that a cell never has a second record write without its response. ``dv/run_case.py`` generates the case, runs the model and the simulator, and fails on a non-zero exit, a missing closing line, a failed check or any error message.
+The interface specification leaves the order of records of different occasions of a cell free. With ``ORDER FREE`` in ``run.txt`` the scoreboard matches each record with the first unseen expected record of its occasion (subframe and tag) and checks its sequence number for contiguity only, so it still finds a record of an occasion after that occasion's summary. Each record is expected at the ring slot of ``RRING_WR``, which only an OKAY response advances, and every slot that software reads between ``RRING_RD`` and ``RRING_WR`` must hold the record written there in the current lap. An injected write error answers one burst, named by address (``WERR``) or by the count of the cell's bursts (``WERRN``, which counts every burst, including those made again). After an error response that counts, the responses of the cell's writes whose address was raised up to that cycle are skipped and their records are expected again from the failed slot, as the interface specification states. ``WRITES_OUTSTANDING N`` checks that a cell never has more than N record writes without their response, and ``ERROR_BEHIND N`` that every error response that counts has at least N writes of its cell raised behind it. The memory's response latency is drawn from 0 to ``+axi_latency`` cycles, or from ``+axi_latency_min`` on. ``dv/run_case.py`` generates the case, runs the model and the simulator, and fails on a non-zero exit, a missing closing line, a failed check or any error message.
 
 .. list-table::
    :header-rows: 1
@@ -135,9 +135,15 @@ The interface specification leaves the order of records of different occasions o
    * - ``perf_backlog``
      - cell 1 at 64 roots every millisecond with a different root list in every descriptor, its oldest occasion expired by each third ready one, cell 0 at 16 roots: the roots, preamble indices and records of every completed root of cell 1 against the model
    * - ``rpt_error``
-     - an error response on the sixth record of cell 0 on a ring of four that software drains: ``RRING_WR`` stays, the next record takes the same slot, no record of an earlier lap is visible, ``CNT_RPT_ERROR`` 1 and ``STATUS`` bit 3, one record write outstanding per cell
+     - an error response on the sixth burst of cell 0 on a ring of four that software drains: ``RRING_WR`` stays, the records behind the lost one take its slot and the slots after it, no record of an earlier lap is visible, ``CNT_RPT_ERROR`` 1 and ``STATUS`` bit 3, at most four record writes outstanding per cell
+   * - ``rpt_error_window``
+     - two occasions of eight detections each at a fixed memory latency of 1,000 cycles, an error response on the second of four writes outstanding, on a ring of 16 that software drains: the record lost, the two writes behind it skipped and made again from its slot, every slot below ``RRING_WR`` holding its record of the current lap, sequence numbers contiguous once the lost record is counted, ``RRING_WR`` 17, ``CNT_RPT_ERROR`` 1, ``STATUS`` 9 and ``IRQ_STATUS`` 9
+   * - ``rpt_latency_64``
+     - one root with a UE on each of its 64 shifts at a fixed memory latency of 1,000 cycles: all 64 detections and the summary written, none dropped, each within 80,000 cycles of the occasion's last sample, at most four writes outstanding
    * - ``abort_queued``
      - abort of cell 0 with records in its report queue and no write of its own outstanding while a burst of cell 1 holds the write channel: every record of the old work written before abort done and none after, then the cell enabled again with a new report ring
+   * - ``perf_abort_queued``, ``perf_abort_running``
+     - cell 1 with a 48-root occasion in correlation and a 64-root occasion captured together with a 4-root occasion of cell 0, so that the forward FFT serves cell 0 first: cell 1 aborted while its transform job waits behind cell 0's (``ABORTQ``), or as that job starts behind cell 0's (``ABORTR``). Abort done within 6,144 cycles of the later of the abort write and the last AXI response, the figures printed, cell 0's records against the model and within 80,000 cycles
    * - ``abort_late``
      - abort of cell 0 while the detector works on the last root of an occasion whose items were all issued: its detections are written and its summary says aborted, then the cell runs two more occasions
    * - ``abort_sweep``
@@ -221,14 +227,14 @@ The units around each harness are free inputs, constrained only by what the spec
      - the sample memory alone, with every half request, capture write and port access free, at most one front-end request per cycle, and the macros' read data cut
      - every half follows the request table of the sample memory section exactly (legal requests move it, all others leave it unchanged, and a take and a release of one correlated half leave it in CAPTURE), each macro is enabled and written exactly by the access of its half's owner with that owner's address and data, and each port returns the data of a performed read two cycles later and zero otherwise
    * - ``ykp_host_abort.sby``
-     - the host with both cells, a free register bus following the APB protocol, a memory that answers only reads it was asked for with bursts of 18 beats, slot releases only of armed slots and only in the cycle after a detector record of the cell, detector records and newly owed transforms only while the cell holds an armed slot, and ``wr_pending`` high exactly while a record taken by the report writer is unanswered. The ring compare of the fetch decision, the lateness test and the descriptor checks are cut, so any descriptor may be pending, late or invalid
-     - once the last of the abort write, the cell's last read beat or record answer, its last slot release, its last error record taken and its last owed transform lies 16 cycles back, the abort has completed unless the cell still waits for one of these. At abort done no read, record, armed slot, error record or owed transform of the cell remains and every slot is free. No descriptor read of the cell starts from the cycle after the abort write until ``CTRL.ENABLE`` is written again, no record of the cell arrives between abort done and that write, and a cell has at most one read outstanding
+     - the host with both cells, a free register bus following the APB protocol, a memory that answers only reads it was asked for with bursts of 18 beats, slot releases only of armed slots and only in the cycle after a detector record of the cell, detector records and newly owed transforms only while the cell holds an armed slot, and ``wr_pending`` high exactly while a record taken by the report writer is unanswered. The forward FFT's job queues (``ykp_fft_queue``) take free jobs of a cell only while it holds an armed slot, with the transform around them free: a started transform ends at any later time, but not in two cycles running, and the scheduler takes every result at once. The scheduler owes a transform of the cell while the queues hold a job or result of it or a transform of it runs, besides free owed transforms of the front end. The ring compare of the fetch decision, the lateness test and the descriptor checks are cut, so any descriptor may be pending, late or invalid
+     - once the last of the abort write, the cell's last read beat or record answer, its last slot release, its last error record taken and its last owed transform lies 16 cycles back, the abort has completed unless the cell still waits for one of these. At abort done no read, record, armed slot, error record or owed transform of the cell remains and every slot is free. No descriptor read of the cell starts from the cycle after the abort write until ``CTRL.ENABLE`` is written again, no record of the cell arrives between abort done and that write, and a cell has at most one read outstanding. No transform of an aborting cell starts, and once the later of the abort write, the cell's last job taken and the end of its last transform lies 12 cycles back, the queues hold no job or result of the cell, so that only a transform already running delays the abort
 
    * - ``ykp_fft_feed_shift.sby``
      - the forward FFT with free jobs, half states, read data and result handshake, and the core's outputs cut
      - in every cycle in which the core takes the first sample of a block, the block's shift register equals the value it would hold if it were loaded in every cycle without a context push. This is the equivalence argument for mutant M17 (``dv/mutants/waivers.txt``)
 
-``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 4,096 cycles of the latest of the abort write, the cell's last AXI response and the end of its last forward transform. It must not wait past that bound unless a read or write of the cell is outstanding or a transform job of the cell is still waiting or running. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM, and each cell's jobs complete and report in the order the transform accepted them.
+``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 6,144 cycles of the later of the abort write and the cell's last AXI response, and it must not wait past that bound unless a read or write of the cell is outstanding. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM and has one job at a time. A cell's jobs complete in the order the transform accepted them, except while the cell aborts, when its queued jobs are dropped ahead of the one running, and results reach the scheduler in the order of completion.
 
 Results
 -------
