@@ -34,6 +34,16 @@ module ykp_gate_perf_mon (
     return 0;
   endfunction
 
+  function automatic bit fft_queued_behind(int c);
+    $error("gate level: aborts by the transform's queue need the RTL (cell %0d)", c);
+    return 0;
+  endfunction
+
+  function automatic bit fft_started(int c);
+    $error("gate level: aborts by the transform's queue need the RTL (cell %0d)", c);
+    return 0;
+  endfunction
+
   function automatic void final_report();
   endfunction
 

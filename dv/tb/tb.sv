@@ -684,18 +684,9 @@ module tb;
     reg_expect(CellBase[cell_id] + RegIrqStatus, 32'h40, 32'h0000_0040, "abort done");
   endtask
 
-  // A job of the cell waits in the forward FFT's queue while the transform reads a job of the other
-  // cell. The trigger looks into the transform, as no port shows its queue.
-  function automatic bit fft_queued_behind(int cell_id);
-    return !u_dut.u_fft.u_queue.queue_empty[cell_id] && u_dut.u_fft.seq_q != 0 &&
-        u_dut.u_fft.job_q.cell_id != 1'(cell_id);
-  endfunction
-
-  // the transform has just started a job of the cell, while it still writes the other cell's
-  function automatic bit fft_started(int cell_id);
-    return u_dut.u_fft.seq_q != 0 && u_dut.u_fft.job_q.cell_id == 1'(cell_id) &&
-        u_dut.u_fft.antenna_q == 0 && u_dut.u_fft.open_jobs == 2 &&
-        u_dut.u_fft.wctx_q.cell_id != 1'(cell_id);
+  function automatic bit fft_trigger(int cell_id, bit running);
+    if (running) return u_dut.u_perf_mon.fft_started(cell_id);
+    return u_dut.u_perf_mon.fft_queued_behind(cell_id);
   endfunction
 
   // abort with a transform job of the cell queued behind the other cell's, or as a job of the cell
@@ -703,13 +694,11 @@ module tb;
   task automatic abort_fft_job(int cell_id, longint unsigned timeout, bit running);
     logic [31:0] data;
     longint unsigned start = cycle;
-    while (!(running ? fft_started(cell_id) : fft_queued_behind(cell_id)) && cycle - start < timeout &&
-           !stop_threads)
-      @(posedge clk);
+    while (!fft_trigger(cell_id, running) && cycle - start < timeout && !stop_threads) @(posedge clk);
     if (stop_threads) return;
     check_true($sformatf("cell %0d: a transform job %s when the abort is written", cell_id,
                          running ? "just started" : "queued behind the other cell's"),
-               running ? fft_started(cell_id) : fft_queued_behind(cell_id));
+               fft_trigger(cell_id, running));
     $display("[%0d] cell %0d abort written with a transform job %s, %0d writes outstanding", cycle,
              cell_id, running ? "just started" : "queued behind the other cell's",
              u_dut.u_perf_mon.writes_out[cell_id]);

@@ -57,7 +57,15 @@ module ykp_tb_perf_mon
     input logic [63:0] wdata,
     input logic        bvalid,
     input logic        bready,
-    input logic [ 0:0] bid
+    input logic [ 0:0] bid,
+
+    // forward FFT queues and transform, for the abort triggers
+    input logic [NumCells-1:0] fft_queued,
+    input logic                fft_reading,
+    input cell_t               fft_read_cell,
+    input logic                fft_first_antenna,
+    input logic [         1:0] fft_open,
+    input cell_t               fft_write_cell
 );
 
   localparam int unsigned Cells = NumCells;
@@ -762,6 +770,17 @@ module ykp_tb_perf_mon
     return 1;
   endfunction
 
+  // a job of the cell waits in the forward FFT's queue while the transform reads the other cell's
+  function automatic bit fft_queued_behind(int c);
+    return fft_queued[c] && fft_reading && fft_read_cell != cell_t'(c);
+  endfunction
+
+  // the transform has just started a job of the cell while it still writes the other cell's
+  function automatic bit fft_started(int c);
+    return fft_reading && fft_read_cell == cell_t'(c) && fft_first_antenna && fft_open == 2'd2 &&
+        fft_write_cell != cell_t'(c);
+  endfunction
+
   // abort of a cell may start once it has a read and a write outstanding and an item in the IFFT
   function automatic bit abort_ready(int c);
     return reads_out[c] != 0 && writes_out[c] != 0 && cycle - last_item_cycle[c] < 512 &&
@@ -1196,5 +1215,11 @@ bind ykp_top ykp_tb_perf_mon u_perf_mon (
     .wdata     (m_axi_wdata),
     .bvalid    (m_axi_bvalid),
     .bready    (m_axi_bready),
-    .bid       (m_axi_bid)
+    .bid       (m_axi_bid),
+    .fft_queued(~u_fft.u_queue.queue_empty),
+    .fft_reading(u_fft.seq_q != 2'd0),
+    .fft_read_cell(u_fft.job_q.cell_id),
+    .fft_first_antenna(u_fft.antenna_q == '0),
+    .fft_open(u_fft.open_jobs),
+    .fft_write_cell(u_fft.wctx_q.cell_id)
 );
