@@ -66,7 +66,7 @@ A write of ``CTRL`` with bit 1 set starts an abort unless one is in progress. ``
 - an error record already offered stays offered until it is accepted;
 - the slots held by the front end, the scheduler and the detector are freed as their aborted summaries are produced.
 
-The abort completes when every slot of the cell is free, no read of the cell is outstanding, ``rpt_ctl.wr_pending`` of the cell is low and ``sched_ctl.owed`` of the cell is low, and these conditions have held for four consecutive cycles. A free slot means that the occasion's summary has been produced, which happens after its end token has passed the correlator and the detector. ``wr_pending`` covers the report queue and the outstanding write, and ``owed`` covers transforms still with the front end's job queue or the forward FFT. The margin covers a summary pushed to the report writer in the cycle of the last slot release. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0 and ``IRQ_STATUS`` bit 6 is set. ``DRING_CONS`` keeps its value, so a re-enabled cell continues with the next descriptor of the ring.
+The abort completes when every slot of the cell is free, no read of the cell is outstanding, ``rpt_ctl.wr_pending`` of the cell is low and ``sched_ctl.owed`` of the cell is low, and these conditions have held for four consecutive cycles. A free slot means that the occasion's summary has been produced, which happens after its end token has passed the correlator and the detector. ``wr_pending`` covers the report queue and the outstanding writes, and ``owed`` covers transforms still with the front end's job queue or the forward FFT, which drops the jobs of an aborting cell that have not started. The margin covers a summary pushed to the report writer in the cycle of the last slot release. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0 and ``IRQ_STATUS`` bit 6 is set. ``DRING_CONS`` keeps its value, so a re-enabled cell continues with the next descriptor of the ring.
 
 Events and counters
 -------------------

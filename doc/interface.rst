@@ -392,7 +392,7 @@ For four writes A, B, C and D of a cell outstanding at the slots k to k + 3, the
 
    * - responses
      - record lost
-     - ``RRING_WR`` after the responses
+     - ``RRING_WR`` after the four responses
      - writes again
    * - all OKAY
      - none
@@ -415,7 +415,7 @@ For four writes A, B, C and D of a cell outstanding at the slots k to k + 3, the
      - k + 3
      - none
 
-Responses after the first error response among B, C and D do not count, whatever they are. Each write made again is answered and counted like a first write, and ``RRING_WR`` advances with its OKAY response. Responses of the other cell may fall anywhere between these and have no effect on them.
+The responses of the writes behind the first error response do not count, whatever they are. Each write made again is answered and counted like a first write, and ``RRING_WR`` advances with its OKAY response. Responses of the other cell may fall anywhere between these and have no effect on them.
 
 Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. A record that finds the ring full or the cell's report queue full is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. So the sequence numbers that software reads are contiguous once the dropped records and the records lost to write errors are added. The report writer never stalls the detector or the other cell.
 
