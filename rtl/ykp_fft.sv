@@ -86,6 +86,7 @@ module ykp_fft
   endfunction
 
   // job queues and selection
+  logic [NumCells-1:0] job_push;
   logic start_job;
   fft_job_t start_entry;
   logic drop_job;
@@ -163,6 +164,7 @@ module ykp_fft
   logic [NumBanks-1:0][BankAddrW-1:0] port_addr_q;
   logic [NumBanks-1:0][WordW-1:0] port_wdata_q;
 
+  assign job_push = job.valid & job.ready;
   assign done_pop = done.valid && done.ready;
 
   ykp_fft_queue #(
@@ -172,9 +174,9 @@ module ykp_fft
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid   (job.valid),
+      .push         (job_push),
       .push_job     (job.job),
-      .push_ready   (job.ready),
+      .room         (job.ready),
       .cell_abort   (job.cell_abort),
       .corr_busy    (done.corr_busy),
       .idle         (seq_q == SeqIdle),

@@ -10,10 +10,10 @@ module ykp_fft_queue
     input logic clk,
     input logic rst_n,
 
-    // jobs from the front end
-    input  logic     [NumCells-1:0] push_valid,
+    // jobs from the front end, taken when the queue has room
+    input  logic     [NumCells-1:0] push,
     input  fft_job_t [NumCells-1:0] push_job,
-    output logic     [NumCells-1:0] push_ready,
+    output logic     [NumCells-1:0] room,
     input  logic     [NumCells-1:0] cell_abort,
     input  logic     [NumCells-1:0] corr_busy,
 
@@ -37,7 +37,6 @@ module ykp_fft_queue
   } queued_t;
 
   logic [TicketW-1:0] ticket_q;
-  logic [NumCells-1:0] push;
   logic [NumCells-1:0] pop;
   logic [NumCells-1:0] queue_empty;
   logic [NumCells-1:0] queue_full;
@@ -53,8 +52,6 @@ module ykp_fft_queue
   logic [HeldW-1:0] held_q;
 
   // queues with arrival tickets
-  assign push[0] = push_valid[0] && push_ready[0];
-  assign push[1] = push_valid[1] && push_ready[1];
   assign queue_in[0] = '{ticket: ticket_q, job: push_job[0]};
   assign queue_in[1] = '{ticket: ticket_q + TicketW'(push[0]), job: push_job[1]};
 
@@ -64,7 +61,7 @@ module ykp_fft_queue
   end
 
   for (genvar c = 0; c < NumCells; c++) begin : g_queue
-    assign push_ready[c] = !queue_full[c];
+    assign room[c] = !queue_full[c];
 
     ykp_fft_fifo #(
         .Depth(QueueDepth),
