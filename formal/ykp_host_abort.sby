@@ -13,6 +13,7 @@ cover: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL ykp_pkg.sv ykp_arm_if.sv ykp_fe_stat_if.sv ykp_fft_stat_if.sv ykp_slot_if.sv ykp_release_if.sv ykp_rec_if.sv ykp_rpt_ctl_if.sv ykp_sched_ctl_if.sv ykp_fft_fifo.sv ykp_fft_queue.sv ykp_regs.sv ykp_desc_fetch.sv ykp_cell_ctrl.sv ykp_host_roots.sv ykp_host.sv ykp_host_abort.sv --top ykp_host_abort
+cutpoint w:u_queue.cell0_older
 cutpoint w:u_host.g_cell*.u_cell.pending w:u_host.g_cell*.u_cell.late w:u_host.g_cell*.u_cell.header_bad w:u_host.g_cell*.u_cell.root_bad
 prep -top ykp_host_abort
 

@@ -164,7 +164,8 @@ module ykp_host_abort
   // Forward FFT job queues with the transform around them. A started transform ends at any later
   // time, but never in two cycles running, and the scheduler takes every result at once. The
   // scheduler owes a transform of the cell while the FFT holds any job or result of it, beside
-  // the free owed transforms of the front end.
+  // the free owed transforms of the front end. The age order between the cells is cut, so either
+  // cell may go first, and the job contents play no part.
   logic [NumCells-1:0] job_ready;
   logic start;
   fft_job_t start_job;
@@ -188,9 +189,9 @@ module ykp_host_abort
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid   (job_valid),
+      .push         (job_valid & job_ready),
       .push_job     (job),
-      .push_ready   (job_ready),
+      .room         (job_ready),
       .cell_abort   (arm.cell_abort),
       .corr_busy    (corr_busy),
       .idle         (transform_idle),
@@ -209,7 +210,6 @@ module ykp_host_abort
   always_comb begin
     if (transform_end) assume (running_q[transform_cell] != '0 && !end_q);
     for (int c = 0; c < NumCells; c++) begin
-      if (job_valid[c]) assume (job[c].cell_id == cell_t'(c) && job[c].peak == '0 && job[c].energy_len == '0);
       fft_holds[c] = !u_queue.queue_empty[c] || running_q[c] != '0 || results_q[c] != '0;
     end
   end
@@ -225,9 +225,9 @@ module ykp_host_abort
     end else begin
       end_q <= transform_end;
       for (int c = 0; c < NumCells; c++) begin
-        running_q[c] <= running_q[c] + 2'(start && start_job.cell_id == cell_t'(c))
+        running_q[c] <= running_q[c] + 2'(start && u_queue.pop[c])
             - 2'(transform_end && transform_cell == cell_t'(c));
-        results_q[c] <= results_q[c] + 3'(drop && drop_job.cell_id == cell_t'(c))
+        results_q[c] <= results_q[c] + 3'(drop && u_queue.pop[c])
             + 3'(transform_end && transform_cell == cell_t'(c))
             - 3'(result_pop && result_cell_q[result_head_q] == c[0]);
       end
@@ -240,7 +240,7 @@ module ykp_host_abort
   always_ff @(posedge clk) begin
     if (drop) begin
       result_drop_q[result_tail_q] <= 1'b1;
-      result_cell_q[result_tail_q] <= drop_job.cell_id;
+      result_cell_q[result_tail_q] <= u_queue.pop[1];
     end else if (transform_end) begin
       result_drop_q[result_tail_q] <= 1'b0;
       result_cell_q[result_tail_q] <= transform_cell;
@@ -425,6 +425,12 @@ module ykp_host_abort
     // the FFT holds nothing of an aborting cell once DropBound cycles have passed since the
     // later of the abort write, its last job taken and the end of its last transform
     logic [SinceW-1:0] drop_since_q;
+    logic dropped_q;
+    always_ff @(posedge clk) begin
+      if (!rst_n || abort_write) dropped_q <= 1'b0;
+      else if (drop && u_queue.pop[c]) dropped_q <= 1'b1;
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n || !aborting || abort_write || (job_valid[c] && job_ready[c])
           || (transform_end && transform_cell == cell_t'(c))) begin
@@ -449,7 +455,7 @@ module ykp_host_abort
         ap_no_stale_record : assert (!(accepted && idle_q[c]));
         ap_one_read : assert (reads_q[c] <= CountW'(1));
         // no job of an aborting cell starts, and its queued jobs and results leave
-        ap_no_start : assert (!(start && start_job.cell_id == cell_t'(c) && aborting));
+        ap_no_start : assert (!(start && u_queue.pop[c] && aborting));
         ap_dropped : assert (!aborting || drop_since_q != SinceW'(DropBound)
             || (u_queue.queue_empty[c] && results_q[c] == '0));
       end
@@ -460,8 +466,8 @@ module ykp_host_abort
         cp_done : cover (done);
         cp_abort_reading : cover (aborting && reads_q[c] != '0);
         cp_abort_armed : cover (aborting && pipe_q[c] != '0 && records_q[c] != '0);
-        cp_drop : cover (drop && drop_job.cell_id == cell_t'(c));
-        cp_done_after_drop : cover (done && drop_since_q != '0);
+        cp_drop : cover (drop && u_queue.pop[c]);
+        cp_done_after_drop : cover (done && dropped_q);
       end
     end
   end

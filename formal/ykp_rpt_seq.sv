@@ -18,7 +18,7 @@ module ykp_rpt_seq
 
   localparam int unsigned QueueRamDepth = 2;
   localparam int unsigned QueueDepth = QueueRamDepth + 4;
-  localparam int unsigned RingLog2 = 2;
+  localparam int unsigned RingLog2 = 3;
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam int unsigned OutW = 4;
   localparam int unsigned OutMax = 4;
@@ -158,6 +158,7 @@ module ykp_rpt_seq
   logic [NumCells-1:0][SeqW-1:0] drops_q;
   logic [NumCells-1:0][SeqW-1:0] last_number_q;
   logic [NumCells-1:0] any_counted_q;
+  logic [NumCells-1:0] rewritten_q;
   logic [NumCells-1:0][OutW-1:0] sent_q;
   logic [NumCells-1:0][OutW-1:0] skip_q;
   logic [NumCells-1:0][2:0] head_q;
@@ -192,6 +193,7 @@ module ykp_rpt_seq
       rd_index_q <= '0;
       last_number_q <= '0;
       any_counted_q <= '0;
+      rewritten_q <= '0;
       beat_q <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
@@ -211,6 +213,7 @@ module ykp_rpt_seq
         end
         if (counted[c] && axi_bresp == 2'b00) commit_q[c] <= commit_q[c] + RingIdxW'(1);
         if (response[c]) head_q[c] <= head_q[c] + 3'd1;
+        if (response[c] && skip_q[c] != '0) rewritten_q[c] <= 1'b1;
         if (w_take && beat_q == BeatW'(1) && axi_wdata[SeqW] == c[0]) tail_q[c] <= tail_q[c] + 3'd1;
         if (read_step[c] && rd_index_q[c] != ctl.wr_index[c]) rd_index_q[c] <= rd_index_q[c] + 1'b1;
       end
@@ -255,6 +258,8 @@ module ykp_rpt_seq
       cp_queue_full : cover (32'(u_rpt.g_cell[0].u_cell.count_q) == 32'(QueueDepth));
       cp_three_outstanding : cover (sent_q[0] == OutW'(3));
       cp_error_behind : cover (counted[0] && axi_bresp != 2'b00 && sent_now[0] > OutW'(1));
+      cp_skipped : cover (response[0] && skip_q[0] != '0);
+      cp_rewrite_answered : cover (counted[0] && rewritten_q[0]);
     end
   end
 
@@ -282,7 +287,7 @@ module ykp_rpt_seq
         if (aw_new && axi_awid == cell_t'(c)) begin
           ap_write_slot :
           assert (skip_q[c] == '0 && axi_awaddr == ctl.ring_base[c]
-              + (AxiAddrW'(2'(commit_q[c][RingLog2-1:0] + RingLog2'(sent_q[c]))) << 5));
+              + (AxiAddrW'(RingLog2'(commit_q[c][RingLog2-1:0] + RingLog2'(sent_q[c]))) << 5));
         end
         ap_accounted : assert (produced_q[c] - counted_q[c] - drops_q[c] <= SeqW'(InFlightMax));
         ap_stage_bound : assert (u_rpt.g_cell[c].u_cell.stage_level_q <= 2'd2);
