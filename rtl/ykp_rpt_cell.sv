@@ -291,6 +291,7 @@ module ykp_rpt_cell
   logic [OutPtrW-1:0] issue_ptr;
   logic [IndexBitsW-1:0] issue_index;
   logic [RingIdxW-1:0] wr_index_q;
+  logic [RingIdxW-1:0] wr_index_next_q;
   logic counted;
   logic lost_now;
   logic [IndexBitsW:0] addr_low_q;
@@ -339,6 +340,7 @@ module ykp_rpt_cell
       skip_q <= '0;
       moved_q <= 1'b0;
       wr_index_q <= '0;
+      wr_index_next_q <= RingIdxW'(1);
       written <= 1'b0;
       axi_error <= 1'b0;
     end else begin
@@ -350,7 +352,11 @@ module ykp_rpt_cell
       end else begin
         issued_q <= issued_q + OutLevelW'(pop) - OutLevelW'(counted);
       end
-      if (counted && resp_ok) wr_index_q <= wr_index_q + RingIdxW'(1);
+      // the increment is ready ahead, so the response only selects it
+      if (counted && resp_ok) begin
+        wr_index_q <= wr_index_next_q;
+        wr_index_next_q <= wr_index_next_q + RingIdxW'(1);
+      end
       written   <= counted && resp_ok;
       axi_error <= lost_now;
     end
