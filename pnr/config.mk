@@ -8,13 +8,13 @@ export VERILOG_FILES = $(NETLIST)
 export SYNTH_NETLIST_FILES = $(NETLIST)
 export SDC_FILE = $(PROJECT_DIR)/syn/ykp.sdc
 
-# slow 1.08 V 125 C and fast 1.32 V -40 C
+# slow corner at 1.08 V and 125 C, fast corner at 1.32 V with the standard cells at -40 C and the
+# SRAM macros at -55 C (the only fast characterization of the macros)
 export CORNERS = slow fast
 
 # SRAM macros behind the RAM wrappers
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = RM_IHPSG13_1P_1024x64_c2_bm_bist \
-              RM_IHPSG13_2P_1024x32_c2_bm_bist \
               RM_IHPSG13_2P_512x32_c2_bm_bist \
               RM_IHPSG13_2P_256x32_c2_bm_bist \
               RM_IHPSG13_2P_64x32_c2
