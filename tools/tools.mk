@@ -85,6 +85,15 @@ IHP_CELL_MODELS := $(IHP_LIB)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(IHP_LIB)
 random_start = --two-state=random:$(1) --two-state-module ykp_top
 gate_sim = $(SIMULATOR) sim $(1) $(2) $(foreach m,$(IHP_CELL_MODELS),-v $(m)) --top $(3) --seed $(4) -nospecify $(5)
 
+# Compiled two-state run of the netlist: the simulator's Verilator mode builds the testbench with the
+# netlist. It can't compile the kit's cell models (user primitives), so gate_cell_models writes models
+# of the cells from the slow Liberty file (output file); the kit's SRAM models compile as they are.
+GATE_VERILATE := $(SIMULATOR) verilate
+gate_cell_models = yosys -q -p "read_liberty -ignore_miss_func $(IHP_STD_SLOW); write_verilog -noattr $(1)"
+IHP_SRAM_MODELS := $(foreach m,1P_1024x64_c2_bm_bist 1P_core_behavioral_bm_bist 2P_512x32_c2_bm_bist \
+	2P_256x32_c2_bm_bist 2P_core_behavioral_bm_bist_ideal 2P_64x32_c2 2P_core_behavioral_ideal,\
+	$(IHP_LIB)/sg13g2_sram/verilog/RM_IHPSG13_$(m).v)
+
 comma := ,
 empty :=
 space := $(empty) $(empty)
