@@ -35,6 +35,8 @@ ykp_det_eval.sv
 ykp_det_interp.sv
 ykp_det_lane.sv
 ykp_det_mult.sv
+ykp_det_readout.sv
+ykp_det_setup.sv
 ykp_det_sidelobe_rom.sv
 ykp_fe.sv
 ykp_fe_cell.sv

@@ -17,8 +17,6 @@ module ykp_det
   localparam int unsigned EvalDrainCycles = 21;
   localparam int unsigned StepW = 6;
   localparam int unsigned BaseW = RootPosW + NzcW;
-  localparam int unsigned SpanW = WindowCountW + NzcW;
-  localparam int unsigned PreW = FactorW + PdpSumW;
   localparam int unsigned GroupW = CountPtsW + PdpW;
   localparam int unsigned CountSlotW = RootCountW;
   localparam logic [BoundW-1:0] NoBound = '1;
@@ -75,203 +73,54 @@ module ykp_det
   end
 
   // sizes of the current root
-  logic [  NzcW-1:0] nzc;
   logic [BoundW-1:0] half_points;
 
-  assign nzc = job_q.short_seq ? NzcW'(NzcShort) : NzcW'(NzcLong);
   assign half_points = job_q.short_seq ? BoundW'(FftShort / 2) : BoundW'(FftLong / 2);
 
-  // shifts per root, floor(nzc / ncs), one quotient bit per cycle
-  logic [NzcW-1:0] shift_rem_q;
-  logic [NzcW-1:0] shift_quot_q;
-  logic [NzcW:0] shift_trial;
-  logic [2**$clog2(NzcW)-1:0] nzc_bits;
-  logic [$clog2(NzcW)-1:0] shift_bit;
-  logic [NzcW-1:0] shifts;
-
-  assign nzc_bits = $bits(nzc_bits)'(nzc);
-  assign shift_bit = ($clog2(NzcW))'(NzcW - 1 - int'(step_q));
-  assign shift_trial = {shift_rem_q, nzc_bits[shift_bit]};
-  assign shifts = (ncs_q == '0) ? NzcW'(1) : shift_quot_q;
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      shift_rem_q  <= '0;
-      shift_quot_q <= '0;
-    end else if (state_q == DetSetup && step_q < StepW'(NzcW)) begin
-      if (shift_trial >= {1'b0, ncs_q}) begin
-        shift_rem_q <= NzcW'(shift_trial - {1'b0, ncs_q});
-        shift_quot_q[shift_bit] <= 1'b1;
-      end else begin
-        shift_rem_q <= shift_trial[NzcW-1:0];
-      end
-    end
-  end
-
-  // window set-up, settled by the end of the set-up phase
+  // windows and thresholds of the root
   logic [BaseW-1:0] base_q;
   logic [WindowCountW-1:0] windows_q;
-  logic [NzcW:0] span_q;
-  logic [NzcW:0] top_q;
-  logic [1:0][ScaledW-1:0] top_part_q;
-  logic [1:0][ScaledW-1:0] ncs_part_q;
   logic [ScaledW-1:0] top_scaled_q;
   logic [ScaledW-1:0] ncs_scaled_q;
-  sixteenth_t ncs_sixteenth;
   logic [BoundW-1:0] ncs_bound;
-  logic [BaseW-1:0] base_room;
-
-  assign base_room = BaseW'(MaxWindows) - base_q;
-
-  // products by the scale constant in two parts, added a cycle later
-  localparam int unsigned ScaleSplit = 9;
-  localparam int unsigned ScaleMask = 2 ** ScaleSplit - 1;
-
-  function automatic logic [1:0][ScaledW-1:0] scale_parts(input logic [NzcW:0] x,
-                                                          input logic short_seq);
-    logic [1:0][ScaledW-1:0] part;
-    if (short_seq) begin
-      part[0] = ScaledW'(x * (ScaleShort & ScaleMask));
-      part[1] = ScaledW'(x * (ScaleShort & ~ScaleMask));
-    end else begin
-      part[0] = ScaledW'(x * (ScaleLong & ScaleMask));
-      part[1] = ScaledW'(x * (ScaleLong & ~ScaleMask));
-    end
-    return part;
-  endfunction
-  assign ncs_sixteenth = SixteenthW'((ncs_scaled_q + ScaledW'(2048)) >> 12);
-  assign ncs_bound = BoundW'((ncs_sixteenth + SixteenthW'(15)) >> 4);
-
-  // the guard is cut to one point less than the whole points of a window, so that a UE at
-  // zero delay still lands in its own window at short Ncs
-  localparam int unsigned NcsPointsW = SixteenthW - 4;
-
-  logic [NcsPointsW-1:0] ncs_points;
   logic [GuardW-1:0] guard_q;
+  logic [LimitW-1:0] limit_q;
+  logic [ThreshProdW-1:0] thresh_a_sum_q;
+  logic [LimitW-1:0] b_level_q;
+  logic [FactorW-1:0] tolerance;
+  logic [PdpSumW-1:0] noise_sum_q;
 
-  assign ncs_points = ncs_sixteenth[SixteenthW-1:4];
-
-  always_ff @(posedge clk) begin
-    if (ncs_q == '0 || ncs_points > NcsPointsW'(guard_cfg_q)) guard_q <= guard_cfg_q;
-    else if (ncs_points == '0) guard_q <= '0;
-    else guard_q <= GuardW'(ncs_points - 1'b1);
-  end
+  ykp_det_setup u_setup (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .accept        (accept),
+      .setup         (state_q == DetSetup),
+      .noise         (state_q == DetNoise),
+      .step          (step_q),
+      .job           (job_q),
+      .ncs           (ncs_q),
+      .thresh_a      (thresh_a_q),
+      .thresh_b      (thresh_b_q),
+      .sidelobe      (sidelobe_q),
+      .pre_thresh    (pre_thresh_q),
+      .guard_cfg     (guard_cfg_q),
+      .noise_sum     (noise_sum_q),
+      .base_q        (base_q),
+      .windows_q     (windows_q),
+      .top_scaled_q  (top_scaled_q),
+      .ncs_scaled_q  (ncs_scaled_q),
+      .ncs_bound     (ncs_bound),
+      .guard_q       (guard_q),
+      .limit_q       (limit_q),
+      .thresh_a_sum_q(thresh_a_sum_q),
+      .b_level_q     (b_level_q),
+      .tolerance     (tolerance)
+  );
 
   // first word of the pass, the guard before the end of the buffer
   logic [WordAddrW-1:0] guard_word;
 
   assign guard_word = (guard_q == '0) ? '0 : WordAddrW'(half_points - BoundW'(guard_q));
-
-  always_ff @(posedge clk) begin
-    base_q <= BaseW'(job_q.root_pos * shifts);
-    if (base_q >= BaseW'(MaxWindows)) windows_q <= '0;
-    else if (BaseW'(shifts) < base_room) windows_q <= WindowCountW'(shifts);
-    else windows_q <= WindowCountW'(base_room);
-    span_q <= (NzcW + 1)'(SpanW'(windows_q - 1'b1) * SpanW'(ncs_q));
-    top_q <= {1'b0, nzc} - span_q;
-    top_part_q <= scale_parts(top_q, job_q.short_seq);
-    ncs_part_q <= scale_parts({1'b0, ncs_q}, job_q.short_seq);
-    top_scaled_q <= top_part_q[1] + top_part_q[0];
-    ncs_scaled_q <= ncs_part_q[1] + ncs_part_q[0];
-  end
-
-  // pre-threshold and absolute threshold per root
-  logic [FactorW-1:0] factor_a;
-  logic [PdpSumW-1:0] factor_b;
-  logic [PreW-1:0] factor_product;
-  logic [PreW-1:0] pre_round;
-  logic [PreW-1:0] pre_scaled_q;
-  logic [LimitW-1:0] limit_q;
-  logic [ThreshProdW-1:0] thresh_a_sum_q;
-  logic [PdpSumW-1:0] noise_sum_q;
-
-  assign factor_a = (state_q == DetSetup) ? pre_thresh_q : thresh_a_q;
-  assign factor_b = (state_q == DetSetup) ? job_q.total : noise_sum_q;
-
-  ykp_det_mult #(
-      .AW(FactorW),
-      .BW(PdpSumW)
-  ) u_factor_mult (
-      .clk(clk),
-      .a(factor_a),
-      .b(factor_b),
-      .product(factor_product)
-  );
-
-  // a point is below when point * M * 256 < PRE_THRESH * total; the quotient is rounded up
-  // by an increment on the shifted product, its low half a cycle before its high half
-  localparam int unsigned PreLowW = PreW / 2;
-
-  logic [PreW-1:0] pre_shift_q;
-  logic pre_up_q;
-  logic [PreLowW:0] pre_low_q;
-  logic [PreW-PreLowW-1:0] pre_high_q;
-
-  assign pre_round = {pre_high_q + (PreW - PreLowW)'(pre_low_q[PreLowW]), pre_low_q[PreLowW-1:0]};
-
-  always_ff @(posedge clk) begin
-    if (state_q == DetSetup) begin
-      pre_shift_q <= job_q.short_seq ? (factor_product >> 16) : (factor_product >> 18);
-      pre_up_q <= job_q.short_seq ? (factor_product[15:0] != '0) : (factor_product[17:0] != '0);
-      pre_low_q <= {1'b0, pre_shift_q[PreLowW-1:0]} + (PreLowW + 1)'(pre_up_q);
-      pre_high_q <= pre_shift_q[PreW-1:PreLowW];
-      pre_scaled_q <= pre_round;
-      limit_q <= (pre_scaled_q > PreW'(2 ** PdpW)) ? LimitW'(2 ** PdpW) : LimitW'(pre_scaled_q);
-    end
-    if (state_q == DetNoise) thresh_a_sum_q <= factor_product;
-  end
-
-  // B compares with peak * 2^exp, so it is scaled by the exponent once per root
-  logic [LimitW-1:0] b_level_q;
-  logic [  ExpW-1:0] exp_magnitude_q;
-  logic [LimitW-1:0] b_mask_q;
-  logic [LimitW-1:0] b_sum_q;
-  logic [2*PdpW-1:0] b_shifted_q;
-
-  always_ff @(posedge clk) begin
-    exp_magnitude_q <= job_q.root_exp[ExpW-1] ? ExpW'(-job_q.root_exp) : job_q.root_exp;
-    b_mask_q <= (LimitW'(1) << exp_magnitude_q) - 1'b1;
-    b_sum_q <= {1'b0, thresh_b_q} + b_mask_q;
-    b_shifted_q <= {{PdpW{1'b0}}, thresh_b_q} << exp_magnitude_q;
-    if (!job_q.root_exp[ExpW-1]) b_level_q <= b_sum_q >> exp_magnitude_q;
-    else if (b_shifted_q[2*PdpW-1:PdpW] != '0) b_level_q <= LimitW'(2 ** PdpW);
-    else b_level_q <= LimitW'(b_shifted_q);
-  end
-
-  // reciprocal of the sidelobe margin, one quotient bit per cycle
-  localparam int unsigned RecipW = 21;
-  localparam int unsigned RecipStepW = 5;
-
-  logic [RecipStepW-1:0] recip_step_q;
-  logic [FactorW-1:0] recip_rem_q;
-  logic [RecipW-1:0] recip_quot_q;
-  logic [FactorW:0] recip_trial;
-  logic recip_fits;
-  logic [FactorW-1:0] tolerance;
-
-  assign recip_trial = {recip_rem_q, recip_step_q == '0};
-  assign recip_fits  = (recip_trial >= {1'b0, sidelobe_q});
-  assign tolerance   = (recip_quot_q[RecipW-1:FactorW] != '0) ? '1 : recip_quot_q[FactorW-1:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      recip_step_q <= RecipStepW'(RecipW);
-    end else if (accept) begin
-      recip_step_q <= '0;
-    end else if (recip_step_q < RecipStepW'(RecipW)) begin
-      recip_step_q <= recip_step_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      recip_rem_q  <= '0;
-      recip_quot_q <= '0;
-    end else if (recip_step_q < RecipStepW'(RecipW)) begin
-      recip_rem_q  <= recip_fits ? FactorW'(recip_trial - {1'b0, sidelobe_q}) : recip_trial[FactorW-1:0];
-      recip_quot_q <= {recip_quot_q[RecipW-2:0], recip_fits};
-    end
-  end
 
   // window lanes: lane 0 takes points 0..M/2-1, lane 1 points M/2..M-1
   logic lane_init;
@@ -657,111 +506,9 @@ module ykp_det
       .product(group_product)
   );
 
-  assign group_pass = (ThreshProdW'({group_product, 8'h00}) >= thresh_a_sum_q);
+  assign group_pass  = (ThreshProdW'({group_product, 8'h00}) >= thresh_a_sum_q);
 
-  // window table read-out: entry windows-1 first, then 0..windows-1
-  logic [PdpRdLat-1:0] tr_valid_q;
-  logic [PdpRdLat-1:0][WindowCountW-1:0] tr_order_q;
-  logic [PdpRdLat-1:0][WindowW-1:0] tr_addr_q;
-
-  assign table_rd_en   = (state_q == DetEval) && !eval_reads_done;
-  assign table_rd_addr = (read_q == '0) ? WindowW'(windows_q - 1'b1) : WindowW'(read_q - 1'b1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) tr_valid_q <= '0;
-    else tr_valid_q <= {tr_valid_q[PdpRdLat-2:0], table_rd_en};
-  end
-
-  always_ff @(posedge clk) begin
-    tr_order_q <= {tr_order_q[PdpRdLat-2:0], read_q};
-    tr_addr_q  <= {tr_addr_q[PdpRdLat-2:0], table_rd_addr};
-  end
-
-  // merge the two lanes; a window across M/2 has a part in each
-  window_t merged;
-  logic take_high;
-  logic [WindowW-1:0] merge_addr;
-
-  assign merge_addr = tr_addr_q[PdpRdLat-1];
-  assign take_high = table_valid[1][merge_addr] &&
-      (!table_valid[0][merge_addr] || table_rd_data[1].peak > table_rd_data[0].peak);
-
-  always_comb begin
-    merged = take_high ? table_rd_data[1] : table_rd_data[0];
-    if (merged.position == '0) merged.left = last_point_q[1];
-    else if ({1'b0, merged.position} == half_points) merged.left = last_point_q[0];
-  end
-
-  window_t merged_q;
-  logic merged_valid_q;
-  logic [WindowCountW-1:0] merged_order_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) merged_valid_q <= 1'b0;
-    else merged_valid_q <= tr_valid_q[PdpRdLat-1];
-  end
-
-  always_ff @(posedge clk) begin
-    merged_q <= merged;
-    merged_order_q <= tr_order_q[PdpRdLat-1];
-  end
-
-  // each window is evaluated with the windows on either side
-  pdp_t low_peak_q;
-  logic [PointW-1:0] low_position_q;
-  window_t cur_q;
-  pdp_t first_peak_q;
-  logic [PointW-1:0] first_position_q;
-  logic tail_eval_q;
-  logic ev_valid_q;
-  logic [WindowW-1:0] ev_index_q;
-  window_t ev_window_q;
-  pdp_t ev_low_peak_q;
-  logic [PointW-1:0] ev_low_position_q;
-  pdp_t ev_high_peak_q;
-  logic [PointW-1:0] ev_high_position_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail_eval_q <= 1'b0;
-      ev_valid_q  <= 1'b0;
-    end else begin
-      tail_eval_q <= merged_valid_q && (merged_order_q == windows_q);
-      ev_valid_q  <= (merged_valid_q && merged_order_q >= WindowCountW'(2)) || tail_eval_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (merged_valid_q) begin
-      if (merged_order_q == '0) begin
-        low_peak_q <= merged_q.peak;
-        low_position_q <= merged_q.position;
-      end else if (merged_order_q == WindowCountW'(1)) begin
-        cur_q <= merged_q;
-        first_peak_q <= merged_q.peak;
-        first_position_q <= merged_q.position;
-      end else begin
-        low_peak_q <= cur_q.peak;
-        low_position_q <= cur_q.position;
-        cur_q <= merged_q;
-      end
-    end
-    if (tail_eval_q) begin
-      ev_index_q <= WindowW'(windows_q - 1'b1);
-      ev_window_q <= cur_q;
-      ev_low_peak_q <= low_peak_q;
-      ev_low_position_q <= low_position_q;
-      ev_high_peak_q <= first_peak_q;
-      ev_high_position_q <= first_position_q;
-    end else begin
-      ev_index_q <= WindowW'(merged_order_q - WindowCountW'(2));
-      ev_window_q <= cur_q;
-      ev_low_peak_q <= low_peak_q;
-      ev_low_position_q <= low_position_q;
-      ev_high_peak_q <= merged_q.peak;
-      ev_high_position_q <= merged_q.position;
-    end
-  end
+  assign table_rd_en = (state_q == DetEval) && !eval_reads_done;
 
   logic out_valid;
   logic out_detect;
@@ -769,30 +516,30 @@ module ykp_det
   pdp_t out_peak;
   logic [TaW-1:0] out_advance;
 
-  ykp_det_eval u_eval (
-      .clk(clk),
-      .rst_n(rst_n),
-      .short_seq(job_q.short_seq),
-      .noise_count(noise_count_q),
-      .thresh_a_sum(thresh_a_sum_q),
-      .thresh_b_level(b_level_q),
-      .tolerance(tolerance),
-      .sidelobe_off(sidelobe_q == '0),
-      .guard(guard_q),
-      .windows(windows_q),
-      .strongest(strongest_q),
-      .in_valid(ev_valid_q),
-      .in_index(ev_index_q),
-      .in_window(ev_window_q),
-      .in_low_peak(ev_low_peak_q),
-      .in_low_position(ev_low_position_q),
-      .in_high_peak(ev_high_peak_q),
-      .in_high_position(ev_high_position_q),
-      .out_valid(out_valid),
-      .out_detect(out_detect),
-      .out_index(out_index),
-      .out_peak(out_peak),
-      .out_advance(out_advance)
+  ykp_det_readout u_readout (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .short_seq    (job_q.short_seq),
+      .half_points  (half_points),
+      .windows      (windows_q),
+      .guard        (guard_q),
+      .noise_count  (noise_count_q),
+      .thresh_a_sum (thresh_a_sum_q),
+      .b_level      (b_level_q),
+      .tolerance    (tolerance),
+      .sidelobe_off (sidelobe_q == '0),
+      .strongest    (strongest_q),
+      .last_point   (last_point_q),
+      .table_rd_en  (table_rd_en),
+      .read_index   (read_q),
+      .table_rd_addr(table_rd_addr),
+      .table_rd_data(table_rd_data),
+      .table_valid  (table_valid),
+      .out_valid    (out_valid),
+      .out_detect   (out_detect),
+      .out_index    (out_index),
+      .out_peak     (out_peak),
+      .out_advance  (out_advance)
   );
 
   // per-slot summary state
@@ -887,7 +634,7 @@ module ykp_det
   assign releases.slot_index = job_q.slot;
 
   logic unused_fields;
-  assign unused_fields = ^{job_q.kind, lane_bound[0], accept_cfg.budget, accept_cfg.root_count,
+  assign unused_fields = ^{job_q.kind, lane_bound[0], base_q[BaseW-1:RootPosW], accept_cfg.budget, accept_cfg.root_count,
                            accept_cfg.two_reps, accept_cfg.short_seq, accept_cfg.freq_shift,
                            accept_cfg.cp_length, accept_cfg.sample_offset};
 
