@@ -187,11 +187,6 @@ module ykp_ifft2_twiddle #(
   if (PairDelay == 4 && !Cross) begin : g_eighth
     // only the magnitudes C[0], C[128] and 0 occur here, so the data is multiplied by the two
     // constants and the product chosen a cycle later, which keeps the twiddle off the multipliers
-    function automatic parts_t product(input logic signed [DataW-1:0] x,
-                                       input logic signed [TwW-1:0] w);
-      return join_halves(half_products(x, w));
-    endfunction
-
     logic [TwW-1:0] full_value;
     logic [TwW-1:0] diagonal_value;
     logic [1:0] pick_i;
@@ -200,10 +195,10 @@ module ykp_ifft2_twiddle #(
     logic [1:0] pick_q_q;
     logic [1:0] pick_i_a_q;
     logic [1:0] pick_q_a_q;
-    parts_t full_i_q;
-    parts_t full_q_q;
-    parts_t diagonal_i_q;
-    parts_t diagonal_q_q;
+    halves_t full_i_q;
+    halves_t full_q_q;
+    halves_t diagonal_i_q;
+    halves_t diagonal_q_q;
 
     ykp_ifft2_rom u_full (
         .addr (RomAddrW'(0)),
@@ -215,8 +210,8 @@ module ykp_ifft2_twiddle #(
         .value(diagonal_value)
     );
 
-    function automatic parts_t choose(input logic [1:0] pick, input parts_t full,
-                                      input parts_t diagonal);
+    function automatic halves_t choose(input logic [1:0] pick, input halves_t full,
+                                       input halves_t diagonal);
       if (pick[1]) return '0;
       return pick[0] ? diagonal : full;
     endfunction
@@ -225,19 +220,20 @@ module ykp_ifft2_twiddle #(
     assign pick_i = (cos_addr == '0) ? (swap ? 2'd2 : 2'd0) : 2'd1;
     assign pick_q = (cos_addr == '0) ? (swap ? 2'd0 : 2'd2) : 2'd1;
 
+    // half products as in the general case, the pick applied before they are joined
     always_ff @(posedge clk) begin
       pick_i_q <= pick_i;
       pick_q_q <= pick_q;
       pick_i_a_q <= pick_i_q;
       pick_q_a_q <= pick_q_q;
-      full_i_q <= product(data_i_q[0], $signed(full_value));
-      full_q_q <= product(data_q_q[0], $signed(full_value));
-      diagonal_i_q <= product(data_i_q[0], $signed(diagonal_value));
-      diagonal_q_q <= product(data_q_q[0], $signed(diagonal_value));
-      prod_ii_q <= flip(choose(pick_i_a_q, full_i_q, diagonal_i_q), flip_ii);
-      prod_qq_q <= flip(choose(pick_q_a_q, full_q_q, diagonal_q_q), flip_qq);
-      prod_iq_q <= flip(choose(pick_q_a_q, full_i_q, diagonal_i_q), flip_iq);
-      prod_qi_q <= flip(choose(pick_i_a_q, full_q_q, diagonal_q_q), flip_qi);
+      full_i_q <= half_products(data_i_q[0], $signed(full_value));
+      full_q_q <= half_products(data_q_q[0], $signed(full_value));
+      diagonal_i_q <= half_products(data_i_q[0], $signed(diagonal_value));
+      diagonal_q_q <= half_products(data_q_q[0], $signed(diagonal_value));
+      prod_ii_q <= flip(join_halves(choose(pick_i_a_q, full_i_q, diagonal_i_q)), flip_ii);
+      prod_qq_q <= flip(join_halves(choose(pick_q_a_q, full_q_q, diagonal_q_q)), flip_qq);
+      prod_iq_q <= flip(join_halves(choose(pick_q_a_q, full_i_q, diagonal_i_q)), flip_iq);
+      prod_qi_q <= flip(join_halves(choose(pick_i_a_q, full_q_q, diagonal_q_q)), flip_qi);
     end
 
     logic unused_twiddle;

@@ -107,12 +107,30 @@ module ykp_sched_occ
   logic [NumCells-1:0][QueueDepth-1:0] q_valid_q;
   slot_t [NumCells-1:0][QueueDepth-1:0] q_slot_q;
 
-  // largest exponent of the event
+  // largest exponent of the event, as a tree of pairs
+  exp_t [1:0] ev_pair_max;
   exp_t ev_max;
+
+  for (genvar p = 0; p < 2; p++) begin : g_ev_pair
+    exp_t low;
+    exp_t high;
+    assign low = exp_t'(ev_fft_done_q.exponent[2*p]);
+    assign high = exp_t'(ev_fft_done_q.exponent[2*p+1]);
+    assign ev_pair_max[p] = (high > low) ? high : low;
+  end
+
+  assign ev_max = (ev_pair_max[1] > ev_pair_max[0]) ? ev_pair_max[1] : ev_pair_max[0];
+
+  // the event raises an occasion's maximum when any of its exponents does; the four compares
+  // run beside the tree above, which keeps the maximum off the enable path
+  logic [NumOcc-1:0] ev_raises;
+
   always_comb begin
-    ev_max = exp_t'(ev_fft_done_q.exponent[0]);
-    for (int a = 1; a < NumAntennas; a++) begin
-      if (exp_t'(ev_fft_done_q.exponent[a]) > ev_max) ev_max = exp_t'(ev_fft_done_q.exponent[a]);
+    for (int i = 0; i < NumOcc; i++) begin
+      ev_raises[i] = 1'b0;
+      for (int a = 0; a < NumAntennas; a++) begin
+        if (exp_t'(ev_fft_done_q.exponent[a]) > emax_q[i]) ev_raises[i] = 1'b1;
+      end
     end
   end
 
@@ -321,7 +339,7 @@ module ykp_sched_occ
               own_q[i][!ev_fft_done_q.rep] <= 1'b0;
               doom_q[i] <= 1'b0;
               emax_q[i] <= ev_max;
-            end else if (got_q[i] == '0 || ev_max > emax_q[i]) begin
+            end else if (got_q[i] == '0 || ev_raises[i]) begin
               emax_q[i] <= ev_max;
             end
           end
