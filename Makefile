@@ -109,7 +109,9 @@ pnr:
 	-@$(MAKE) --no-print-directory -k -j$(words x $(PNR_UNITS)) $(PNR_UNITS:%=$(PNR)/%/done) pnr-block
 	$(PYTHON) pnr/check.py $(PNR) $(PNR_UNITS)
 
+# a failed synthesis leaves no netlist behind, so the gate-level runs cannot take an older one
 pnr-block:
+	@rm -f $(GATE_NETLIST)
 	-@$(MAKE) --no-print-directory -j1 synth TOP=ykp_top SYNTH_THREADS=$(PNR_CORES)
 	-@$(MAKE) --no-print-directory -j1 gate-level
 
@@ -138,24 +140,34 @@ $(PNR)/%/done: $(PNR)/%/layout.done
 	@echo "equivalence of $* $$(cat $(PNR)/$*/equivalence.txt)"
 	@touch $@
 
-# gate-level: the synthesized block (make synth) through one top-level test from a random start, as
-# in the RTL tests, and out of reset from unknown state with every handshake and interrupt output known
+# gate-level: the synthesized block (make synth) through one top-level test, compiled in two states
+# from a random start as in the RTL tests, and out of reset from unknown state in four states with
+# every handshake and interrupt output known. Each result file holds pass or fail.
 GATE := $(PNR)/gate_level
 GATE_TEST ?= short_one_root
 GATE_NETLIST := $(BUILD)/synth/ykp_top/ykp_top.v
+GATE_RESULTS := $(GATE)/gate_level_test.txt $(GATE)/reset_from_x.txt
 
 gate-level:
 	@rm -rf $(GATE) && mkdir -p $(GATE)
+	@for f in $(GATE_RESULTS); do echo fail > $$f; done
 	@test -f $(GATE_NETLIST) || { echo "no netlist of the block, run make synth"; exit 1; }
+	@$(call gate_cell_models,$(GATE)/cells.v) > $(GATE)/cells.log 2>&1 || { echo "cell models not written"; exit 1; }
+	@printf '%s\n' "-F dv/gate/gate_files.f" "$(GATE_NETLIST)" "-v $(GATE)/cells.v" \
+		$(foreach m,$(IHP_SRAM_MODELS),"-v $(m)") > $(GATE)/files.f
 	@echo "gate-level $(GATE_TEST) (log $(GATE)/gate_level_test.log)"
-	@if $(PYTHON) dv/run_case.py $(GATE_TEST) --seed $(SEED) --tag _gate --sim-cmd \
-		"$(call gate_sim,-F dv/gate/gate_files.f,$(GATE_NETLIST),tb,$(SEED),$(call random_start,$(SEED)))" > $(GATE)/gate_level_test.log 2>&1; \
-		then echo pass; else echo fail; fi > $(GATE)/gate_level_test.txt
+	@start=$$(date +%s); \
+	if $(PYTHON) dv/run_case.py $(GATE_TEST) --seed $(SEED) --tag _gate --build $(GATE) --filelist $(GATE)/files.f \
+		--verilator "$(GATE_VERILATE)" --opt=-O1 > $(GATE)/gate_level_test.log 2>&1; \
+		then echo pass; else echo fail; fi > $(GATE)/gate_level_test.txt; \
+	echo "$$(( $$(date +%s) - start )) seconds" > $(GATE)/gate_level_test_time.txt
 	@echo "gate-level reset from unknown state (log $(GATE)/reset_from_x.log)"
 	@if $(call gate_sim,dv/gate/ykp_gate_reset_tb.sv,$(GATE_NETLIST),ykp_gate_reset_tb,$(SEED),) \
 		> $(GATE)/reset_from_x.log 2>&1 && grep -q "^1 passed, 0 failed" $(GATE)/reset_from_x.log; \
 		then echo pass; else echo fail; fi > $(GATE)/reset_from_x.txt
-	@echo "gate-level test $$(cat $(GATE)/gate_level_test.txt), reset from unknown state $$(cat $(GATE)/reset_from_x.txt)"
+	@echo "gate-level test $$(cat $(GATE)/gate_level_test.txt) in $$(cat $(GATE)/gate_level_test_time.txt)," \
+		"reset from unknown state $$(cat $(GATE)/reset_from_x.txt)"
+	@grep -qx pass $(GATE)/gate_level_test.txt && grep -qx pass $(GATE)/reset_from_x.txt
 
 clean:
 	rm -rf $(BUILD)

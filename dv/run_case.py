@@ -260,7 +260,7 @@ def newest_source(filelist):
     return newest
 
 
-def verilator_build(builddir, filelist):
+def verilator_build(builddir, filelist, compiler="verilator", opt="-O0"):
     """Build the bench once per change of its sources; parallel callers wait on one lock."""
     binary = os.path.join(builddir, "tb_sim")
     with open(os.path.join(builddir, "build.lock"), "w") as lock:
@@ -271,11 +271,12 @@ def verilator_build(builddir, filelist):
             return binary
         if os.path.exists(binary):
             os.remove(binary)
-        command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        command = shlex.split(compiler) + [
+                   "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "--x-initial", "unique", "--x-assign", "unique", "-j", str(os.cpu_count() or 2),
                    # the sampled values of every assertion form one huge function: unoptimized, it builds
                    # in under two minutes instead of over ten
-                   "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+                   "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL={opt}",
                    "--top-module", "tb", "-f", filelist, "-Mdir", builddir, "-o", "tb_sim"]
         code, text = run(command, log=os.path.join(builddir, "build.log"))
         if code != 0 or not os.path.exists(binary):
@@ -296,6 +297,8 @@ def main(argv=None):
     parser.add_argument("--tag", default="", help="suffix of the build folder")
     parser.add_argument("--filelist", default=os.path.join("dv", "tb", "tb.f"), help="file list for Verilator")
     parser.add_argument("--build", default=os.path.join("build", "tb"), help="folder for the run and the Verilator build")
+    parser.add_argument("--verilator", default="verilator", help="command that builds the bench with Verilator's options")
+    parser.add_argument("--opt", default="-O0", help="C++ optimization of the Verilator build")
     args = parser.parse_args(argv)
 
     label = f"{args.test}_s{args.seed}{args.tag}" + ("" if args.sim_cmd else "_verilator")
@@ -322,7 +325,7 @@ def main(argv=None):
     else:
         builddir = os.path.join(ROOT, args.build, "verilator")
         os.makedirs(builddir, exist_ok=True)
-        binary = verilator_build(builddir, args.filelist)
+        binary = verilator_build(builddir, args.filelist, args.verilator, args.opt)
         if binary is None:
             print(f"{label}: FAIL (build)")
             print("0 passed, 1 failed")
