@@ -106,6 +106,7 @@ pnr:
 	@$(layout_tools_check) || { echo "synthesis, layout or equivalence tool missing"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow scripts"; exit 1; }
 	@rm -f $(PNR_UNITS:%=$(PNR)/%/layout.done) $(PNR_UNITS:%=$(PNR)/%/done)
+	@rm -rf $(GATE)
 	-@$(MAKE) --no-print-directory -k -j$(words x $(PNR_UNITS)) $(PNR_UNITS:%=$(PNR)/%/done) pnr-block
 	$(PYTHON) pnr/check.py $(PNR) $(PNR_UNITS)
 
