@@ -56,6 +56,281 @@ PDP layout
 
 A PDP buffer holds M unsigned 32-bit points. Word w (0 ≤ w < M/2) holds point w in its low half and point w + M/2 in its high half. Point n is the power at delay n samples: a signal delayed by d samples relative to the root's cyclic shift 0 peaks at n = d mod M.
 
+Unit boundaries
+---------------
+
+A path from one unit to another should pass the logic of one of the two units only, so each signal of a link between units should either leave a register of the sending unit with no logic behind it or enter registers of the receiving unit with no logic in front of them. The table below gives, for every link of ``ykp_top`` and each direction, the members registered on each side, as read from the RTL elaborated by Yosys. A member that both sides register is listed under the sender. The members under "not registered" pass logic in both units (a handshake decode, a request arbiter, a read mux, or a gate with ``rst_n``). They do not miss timing in ``make synth`` at present, but they make the timing of each unit alone depend on its neighbours, and they are open for rework.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 10 28 20 20
+
+   * - link
+     - from
+     - to
+     - registered in the sender
+     - registered in the receiver
+     - not registered
+   * - ``arm``
+     - ``ykp_host``
+     - ``ykp_fe``
+     - ``arm_slot``, ``cell_abort``
+     -
+     - ``arm_cfg``, ``arm_valid``
+   * - ``arm``
+     - ``ykp_fe``
+     - ``ykp_host``
+     - ``subframe``
+     -
+     - ``arm_ready``, ``marker``
+   * - ``cap_evt``
+     - ``ykp_fe``
+     - ``ykp_sched``
+     - ``evt``, ``valid``
+     -
+     -
+   * - ``cap_evt``
+     - ``ykp_sched``
+     - ``ykp_fe``
+     -
+     -
+     - ``ready``
+   * - ``cap_wr``
+     - ``ykp_fe``
+     - ``ykp_smem``
+     - ``addr``, ``data``, ``half``, ``we``
+     -
+     -
+   * - ``corr_port``
+     - ``ykp_smem``
+     - ``ykp_corr``
+     -
+     - ``rdata``
+     -
+   * - ``corr_port``
+     - ``ykp_corr``
+     - ``ykp_smem``
+     - ``addr``, ``bank``, ``cell_id``, ``en``, ``half``, ``wdata``, ``we``
+     -
+     -
+   * - ``fe_stat``
+     - ``ykp_fe``
+     - ``ykp_host``
+     - ``lane_error``, ``overrun``, ``stream_error``
+     -
+     -
+   * - ``fft_done``
+     - ``ykp_fft``
+     - ``ykp_sched``
+     -
+     - ``done``
+     - ``valid``
+   * - ``fft_done``
+     - ``ykp_sched``
+     - ``ykp_fft``
+     - ``corr_busy``
+     -
+     - ``ready``
+   * - ``fft_job``
+     - ``ykp_fe``
+     - ``ykp_fft``
+     -
+     -
+     - ``job``, ``valid``
+   * - ``fft_job``
+     - ``ykp_fft``
+     - ``ykp_fe``
+     -
+     -
+     - ``ready``
+   * - ``fft_port0``
+     - ``ykp_smem``
+     - ``ykp_fft``
+     -
+     -
+     - ``rdata``
+   * - ``fft_port0``
+     - ``ykp_fft``
+     - ``ykp_smem``
+     - ``addr``, ``bank``, ``cell_id``, ``en``, ``half``, ``wdata``, ``we``
+     -
+     -
+   * - ``fft_port1``
+     - ``ykp_smem``
+     - ``ykp_fft``
+     -
+     -
+     - ``rdata``
+   * - ``fft_port1``
+     - ``ykp_fft``
+     - ``ykp_smem``
+     - ``addr``, ``bank``, ``cell_id``, ``en``, ``half``, ``wdata``, ``we``
+     -
+     -
+   * - ``fft_stat``
+     - ``ykp_fft``
+     - ``ykp_host``
+     - ``sat``
+     -
+     -
+   * - ``half``
+     - ``ykp_fe``
+     - ``ykp_smem``
+     -
+     -
+     - ``fe_done``, ``fe_done_cell``, ``fe_done_half``, ``fe_free``, ``fe_free_cell``, ``fe_free_half``, ``fe_take``, ``fe_take_cell``, ``fe_take_half``
+   * - ``half``
+     - ``ykp_smem``
+     - ``ykp_fe``
+     - ``state``
+     -
+     -
+   * - ``half``
+     - ``ykp_smem``
+     - ``ykp_fft``
+     - ``state``
+     -
+     -
+   * - ``half``
+     - ``ykp_smem``
+     - ``ykp_sched``
+     - ``state``
+     -
+     -
+   * - ``half``
+     - ``ykp_fft``
+     - ``ykp_smem``
+     - ``fft_done``, ``fft_done_cell``, ``fft_done_half``
+     -
+     -
+   * - ``half``
+     - ``ykp_sched``
+     - ``ykp_smem``
+     -
+     -
+     - ``sched_free``, ``sched_free_cell``, ``sched_free_half``
+   * - ``pdp_done``
+     - ``ykp_corr``
+     - ``ykp_det``
+     -
+     -
+     - ``done``, ``valid``
+   * - ``pdp_done``
+     - ``ykp_det``
+     - ``ykp_corr``
+     -
+     -
+     - ``ready``
+   * - ``pdp_rd``
+     - ``ykp_corr``
+     - ``ykp_det``
+     -
+     -
+     - ``rdata``
+   * - ``pdp_rd``
+     - ``ykp_det``
+     - ``ykp_corr``
+     - ``addr``, ``buffer``, ``cell_id``
+     -
+     - ``en``
+   * - ``rec``
+     - ``ykp_host``
+     - ``ykp_rpt``
+     -
+     - ``host_cell``, ``host_rec``
+     - ``host_valid``
+   * - ``rec``
+     - ``ykp_det``
+     - ``ykp_rpt``
+     - ``det_cell``, ``det_rec``, ``det_valid``
+     -
+     -
+   * - ``rec``
+     - ``ykp_rpt``
+     - ``ykp_host``
+     -
+     -
+     - ``host_ready``
+   * - ``recycle``
+     - ``ykp_det``
+     - ``ykp_host``
+     - ``slot_cell``, ``slot_free``, ``slot_index``
+     -
+     -
+   * - ``recycle``
+     - ``ykp_det``
+     - ``ykp_sched``
+     - ``buf_cell``, ``buf_free``, ``buf_index``, ``slot_cell``, ``slot_free``, ``slot_index``
+     -
+     -
+   * - ``root``
+     - ``ykp_rootgen``
+     - ``ykp_corr``
+     - ``bin``, ``bin_valid``
+     -
+     - ``prep_ready``
+   * - ``root``
+     - ``ykp_corr``
+     - ``ykp_rootgen``
+     - ``prep_root``, ``prep_short``, ``prep_valid``, ``start``
+     -
+     -
+   * - ``rpt_ctl``
+     - ``ykp_host``
+     - ``ykp_rpt``
+     - ``cell_abort``, ``rd_index``, ``ring_base``
+     -
+     - ``ring_log2``
+   * - ``rpt_ctl``
+     - ``ykp_rpt``
+     - ``ykp_host``
+     - ``axi_error``, ``dropped``, ``wr_index``, ``written``
+     -
+     - ``wr_pending``
+   * - ``sched_ctl``
+     - ``ykp_host``
+     - ``ykp_sched``
+     - ``cell_abort``
+     -
+     - ``weight``
+   * - ``sched_ctl``
+     - ``ykp_sched``
+     - ``ykp_host``
+     - ``expired``
+     -
+     - ``owed``
+   * - ``slot``
+     - ``ykp_host``
+     - ``ykp_sched``
+     - ``cfg``
+     - ``root_data``
+     -
+   * - ``slot``
+     - ``ykp_host``
+     - ``ykp_det``
+     - ``cfg``
+     -
+     -
+   * - ``slot``
+     - ``ykp_sched``
+     - ``ykp_host``
+     - ``root_cell``, ``root_pos``, ``root_slot``
+     -
+     -
+   * - ``work_item``
+     - ``ykp_sched``
+     - ``ykp_corr``
+     - ``item``, ``kill``, ``kill_cell``, ``kill_slot``
+     -
+     - ``valid``
+   * - ``work_item``
+     - ``ykp_corr``
+     - ``ykp_sched``
+     -
+     -
+     - ``ready``
+
+
 Units
 -----
 

@@ -230,6 +230,11 @@ The units around each harness are free inputs, constrained only by what the spec
 
 ``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 4,096 cycles of the latest of the abort write, the cell's last AXI response and the end of its last forward transform. It must not wait past that bound unless a read or write of the cell is outstanding or a transform job of the cell is still waiting or running. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM, and each cell's jobs complete and report in the order the transform accepted them.
 
+Gate-level simulation
+---------------------
+
+``make gate-level`` runs the netlist of ``make synth`` in two ways, and ``make pnr`` fails unless both pass. The top-level test ``short_one_root`` (one short root with one detection, its summary and the record interrupt) is compiled with the netlist in two states, every register starting from a value drawn from the seed as in the RTL tests, and its records must equal the fixed-point model. The standard cells are modelled from their Liberty functions for this run, because the kit's cell models use primitives that the compiled mode does not take. The reset test starts every register of the netlist unknown, holds reset for 16 cycles with idle inputs and requires every handshake and interrupt output to be known from the eighth reset cycle on and for 256 cycles after reset. It runs event-driven in four states with the kit's cell and SRAM models.
+
 Results
 -------
 
