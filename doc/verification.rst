@@ -227,8 +227,11 @@ The units around each harness are free inputs, constrained only by what the spec
      - the sample memory alone, with every half request, capture write and port access free, at most one front-end request per cycle, and the macros' read data cut
      - every half follows the request table of the sample memory section exactly (legal requests move it, all others leave it unchanged, and a take and a release of one correlated half leave it in CAPTURE), each macro is enabled and written exactly by the access of its half's owner with that owner's address and data, and each port returns the data of a performed read two cycles later and zero otherwise
    * - ``ykp_host_abort.sby``
-     - the host with both cells, a free register bus following the APB protocol, a memory that answers only reads it was asked for with bursts of 18 beats, slot releases only of armed slots and only in the cycle after a detector record of the cell, detector records and newly owed transforms only while the cell holds an armed slot, and ``wr_pending`` high exactly while a record taken by the report writer is unanswered. The forward FFT's job queues (``ykp_fft_queue``) take free jobs of a cell only while it holds an armed slot, with the transform around them free: a started transform ends at any later time, but not in two cycles running, and the scheduler takes every result at once. The scheduler owes a transform of the cell while the queues hold a job or result of it or a transform of it runs, besides free owed transforms of the front end. The ring compare of the fetch decision, the lateness test and the descriptor checks are cut, so any descriptor may be pending, late or invalid
-     - once the last of the abort write, the cell's last read beat or record answer, its last slot release, its last error record taken and its last owed transform lies 16 cycles back, the abort has completed unless the cell still waits for one of these. At abort done no read, record, armed slot, error record or owed transform of the cell remains and every slot is free. No descriptor read of the cell starts from the cycle after the abort write until ``CTRL.ENABLE`` is written again, no record of the cell arrives between abort done and that write, and a cell has at most one read outstanding. No transform of an aborting cell starts, and once the later of the abort write, the cell's last job taken and the end of its last transform lies 12 cycles back, the queues hold no job or result of the cell, so that only a transform already running delays the abort
+     - the host with both cells, a free register bus following the APB protocol, a memory that answers only reads it was asked for with bursts of 18 beats, slot releases only of armed slots and only in the cycle after a detector record of the cell, detector records and newly owed transforms only while the cell holds an armed slot, and ``wr_pending`` high exactly while a record taken by the report writer is unanswered. The ring compare of the fetch decision, the lateness test and the descriptor checks are cut, so any descriptor may be pending, late or invalid
+     - once the last of the abort write, the cell's last read beat or record answer, its last slot release, its last error record taken and its last owed transform lies 16 cycles back, the abort has completed unless the cell still waits for one of these. At abort done no read, record, armed slot, error record or owed transform of the cell remains and every slot is free. No descriptor read of the cell starts from the cycle after the abort write until ``CTRL.ENABLE`` is written again, no record of the cell arrives between abort done and that write, and a cell has at most one read outstanding
+   * - ``ykp_host_abort.sby``, tasks ``queue`` and ``queue_cover``
+     - the forward FFT's job queues (``ykp_fft_queue``) with free jobs, aborts and correlation flags, and the transform around them free: a started transform ends at any later time, but not in two cycles running, and the scheduler takes a waiting result in every cycle. A cell has at most four jobs queued or running and at most four jobs arrive during its abort, because a job exists only for a half in TRANSFORM and no capture starts while the cell aborts. An abort stays raised while the cell has a job queued or running, as the host holds it. The age order between the cells is cut, so either cell may go first
+     - no job of an aborting cell starts, and once the later of the abort's start, the cell's last job taken and the end of its last transform lies 32 cycles back, the cell has no job queued. The first task lets owed transforms end at any time, so the two tasks together bound the abort by the transform that is running and not by the jobs queued behind it. Reachable: a drop of each cell, a drop while a transform of the cell runs, and a cell drained after drops
 
    * - ``ykp_fft_feed_shift.sby``
      - the forward FFT with free jobs, half states, read data and result handshake, and the core's outputs cut

@@ -28,13 +28,6 @@ module ykp_host_abort
     input logic [NumCells-1:0] fft_sat,
     input logic [NumCells-1:0] fft_owed,
 
-    input logic [NumCells-1:0] job_valid,
-    input fft_job_t [NumCells-1:0] job,
-    input logic [NumCells-1:0] corr_busy,
-    input logic transform_idle,
-    input logic transform_end,
-    input cell_t transform_cell,
-
     input logic  slot_free,
     input cell_t slot_cell,
     input slot_t slot_index,
@@ -51,14 +44,10 @@ module ykp_host_abort
 );
 
   localparam int unsigned DrainBound = 16;
-  localparam int unsigned DropBound = 12;
-  localparam int unsigned ResultDepth = 4;
   localparam int unsigned SinceW = $clog2(DrainBound) + 1;
   localparam int unsigned CountW = 5;
   localparam int unsigned BeatW = $clog2(DescBeats);
   localparam logic [11:0] CtrlAddr0 = 12'h100;
-
-  logic [NumCells-1:0] fft_holds;
 
   ykp_arm_if arm ();
   ykp_fe_stat_if stat ();
@@ -94,7 +83,7 @@ module ykp_host_abort
     stat.stream_error = stream_error;
     stat.overrun = overrun;
     sched.expired = expired;
-    sched.owed = fft_owed | fft_holds;
+    sched.owed = fft_owed;
     fft_stat.sat = fft_sat;
     slot.root_cell = '0;
     slot.root_slot = '0;
@@ -159,92 +148,6 @@ module ykp_host_abort
   always_ff @(posedge clk) started_q <= 1'b1;
   always_comb begin
     if (!started_q) assume (!rst_n);
-  end
-
-  // Forward FFT job queues with the transform around them. A started transform ends at any later
-  // time, but never in two cycles running, and the scheduler takes every result at once. The
-  // scheduler owes a transform of the cell while the FFT holds any job or result of it, beside
-  // the free owed transforms of the front end. The age order between the cells is cut, so either
-  // cell may go first, and the job contents play no part.
-  logic [NumCells-1:0] job_ready;
-  logic start;
-  fft_job_t start_job;
-  logic drop;
-  fft_job_t drop_job;
-  logic [1:0] open_jobs;
-  logic result_pop;
-  logic end_q;
-  logic [NumCells-1:0][1:0] running_q;
-  logic [NumCells-1:0][2:0] results_q;
-  logic [ResultDepth-1:0] result_drop_q;
-  logic [ResultDepth-1:0] result_cell_q;
-  logic [1:0] result_head_q;
-  logic [1:0] result_tail_q;
-  logic [2:0] result_count_q;
-
-  ykp_fft_queue #(
-      .QueueDepth (4),
-      .OpenMax    (2),
-      .RecordDepth(ResultDepth)
-  ) u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push         (job_valid & job_ready),
-      .push_job     (job),
-      .room         (job_ready),
-      .cell_abort   (arm.cell_abort),
-      .corr_busy    (corr_busy),
-      .idle         (transform_idle),
-      .complete_now (transform_end),
-      .done_pop     (result_pop),
-      .done_pop_drop(result_drop_q[result_head_q]),
-      .start        (start),
-      .start_job    (start_job),
-      .drop         (drop),
-      .drop_job     (drop_job),
-      .open_jobs    (open_jobs)
-  );
-
-  assign result_pop = rst_n && result_count_q != '0;
-
-  always_comb begin
-    if (transform_end) assume (running_q[transform_cell] != '0 && !end_q);
-    for (int c = 0; c < NumCells; c++) begin
-      fft_holds[c] = !u_queue.queue_empty[c] || running_q[c] != '0 || results_q[c] != '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      end_q <= 1'b0;
-      running_q <= '0;
-      results_q <= '0;
-      result_head_q <= '0;
-      result_tail_q <= '0;
-      result_count_q <= '0;
-    end else begin
-      end_q <= transform_end;
-      for (int c = 0; c < NumCells; c++) begin
-        running_q[c] <= running_q[c] + 2'(start && u_queue.pop[c])
-            - 2'(transform_end && transform_cell == cell_t'(c));
-        results_q[c] <= results_q[c] + 3'(drop && u_queue.pop[c])
-            + 3'(transform_end && transform_cell == cell_t'(c))
-            - 3'(result_pop && result_cell_q[result_head_q] == c[0]);
-      end
-      if (drop || transform_end) result_tail_q <= result_tail_q + 2'd1;
-      if (result_pop) result_head_q <= result_head_q + 2'd1;
-      result_count_q <= result_count_q + 3'(drop || transform_end) - 3'(result_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (drop) begin
-      result_drop_q[result_tail_q] <= 1'b1;
-      result_cell_q[result_tail_q] <= u_queue.pop[1];
-    end else if (transform_end) begin
-      result_drop_q[result_tail_q] <= 1'b0;
-      result_cell_q[result_tail_q] <= transform_cell;
-    end
   end
 
   // apb: an access phase follows every setup phase with the same transfer
@@ -329,7 +232,6 @@ module ykp_host_abort
     if (det_valid) assume (pipe_q[det_cell] != '0);
     for (int c = 0; c < NumCells; c++) begin
       if (fft_owed[c] && !owed_q[c]) assume (pipe_q[c] != '0);
-      if (job_valid[c]) assume (pipe_q[c] != '0);
     end
   end
 
@@ -379,7 +281,7 @@ module ykp_host_abort
     assign record_taken = u_host.cell_rec_valid[c] && u_host.cell_rec_ack[c];
     assign waiting = reads_owed || wr_pending[c] || pipe_q[c] != '0 || record_offered
         || fft_owed[c] || owed_q[c];
-    assign owed_fell = owed_q[c] && !(fft_owed[c] | fft_holds[c]);
+    assign owed_fell = owed_q[c] && !fft_owed[c];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -418,25 +320,7 @@ module ykp_host_abort
         if (enable_write) idle_q[c] <= 1'b0;
         else if (done) idle_q[c] <= 1'b1;
         aborting_q[c] <= aborting;
-        owed_q[c] <= fft_owed[c] | fft_holds[c];
-      end
-    end
-
-    // the FFT holds nothing of an aborting cell once DropBound cycles have passed since the
-    // later of the abort write, its last job taken and the end of its last transform
-    logic [SinceW-1:0] drop_since_q;
-    logic dropped_q;
-    always_ff @(posedge clk) begin
-      if (!rst_n || abort_write) dropped_q <= 1'b0;
-      else if (drop && u_queue.pop[c]) dropped_q <= 1'b1;
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || !aborting || abort_write || (job_valid[c] && job_ready[c])
-          || (transform_end && transform_cell == cell_t'(c))) begin
-        drop_since_q <= '0;
-      end else if (drop_since_q != SinceW'(DropBound)) begin
-        drop_since_q <= drop_since_q + SinceW'(1);
+        owed_q[c] <= fft_owed[c];
       end
     end
 
@@ -454,10 +338,6 @@ module ykp_host_abort
         ap_no_stale_read : assert (!(ar_new && stale_q[c] && stale_seen_q[c]));
         ap_no_stale_record : assert (!(accepted && idle_q[c]));
         ap_one_read : assert (reads_q[c] <= CountW'(1));
-        // no job of an aborting cell starts, and its queued jobs and results leave
-        ap_no_start : assert (!(start && u_queue.pop[c] && aborting));
-        ap_dropped : assert (!aborting || drop_since_q != SinceW'(DropBound)
-            || (u_queue.queue_empty[c] && results_q[c] == '0));
       end
     end
 
@@ -466,8 +346,6 @@ module ykp_host_abort
         cp_done : cover (done);
         cp_abort_reading : cover (aborting && reads_q[c] != '0);
         cp_abort_armed : cover (aborting && pipe_q[c] != '0 && records_q[c] != '0);
-        cp_drop : cover (drop && u_queue.pop[c]);
-        cp_done_after_drop : cover (done && dropped_q);
       end
     end
   end
