@@ -237,7 +237,7 @@ The units around each harness are free inputs, constrained only by what the spec
      - the forward FFT with free jobs, half states, read data and result handshake, and the core's outputs cut
      - in every cycle in which the core takes the first sample of a block, the block's shift register equals the value it would hold if it were loaded in every cycle without a context push. This is the equivalence argument for mutant M17 (``dv/mutants/waivers.txt``)
 
-``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 6,144 cycles of the later of the abort write and the cell's last AXI response, and it must not wait past that bound unless a read or write of the cell is outstanding. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM and has one job at a time. A cell's jobs complete in the order the transform accepted them, except while the cell aborts, when its queued jobs are dropped ahead of the one running, and results reach the scheduler in the order of completion.
+``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 6,144 cycles of the later of the abort write and the cell's last AXI response, and it must not wait past that bound unless a read or write of the cell is outstanding. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM and has one job at a time. A cell's jobs complete in the order the transform accepted them, except while the cell aborts, when its queued jobs are dropped ahead of the one running, and results reach the scheduler in the order of completion. ``rtl/chk/ykp_fft_chk.sv`` repeats the properties of the ``queue`` task as concurrent assertions (``a_no_abort_start``, ``a_drop_bound``).
 
 Results
 -------

@@ -14,6 +14,12 @@ module ykp_fft_chk
     input logic read_bank,
     input logic write_bank,
     input logic [1:0] open_jobs,
+    input logic [NumCells-1:0] cell_abort,
+    input logic [NumCells-1:0] queue_push,
+    input logic [NumCells-1:0] queue_pop,
+    input logic [NumCells-1:0] queue_empty,
+    input logic start,
+    input logic complete_now,
     input logic port0_en,
     input logic port1_en,
     input logic port0_we,
@@ -48,6 +54,38 @@ module ykp_fft_chk
   assert property (read_req && write_req |-> read_bank != write_bank);
   a_open_bound :
   assert property (open_jobs <= 2'd2);
+
+  // no job of an aborting cell starts, and its queued jobs leave within DropBound cycles of the
+  // later of the abort's start, its last job taken and the end of its last transform
+  localparam int unsigned DropBound = 32;
+  for (genvar c = 0; c < NumCells; c++) begin : g_drop
+    logic [$clog2(DropBound):0] since_q;
+    logic abort_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) abort_q <= 1'b0;
+      else abort_q <= cell_abort[c];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !cell_abort[c] || !abort_q || queue_push[c]
+          || (complete_now && write_cell == cell_t'(c))) begin
+        since_q <= '0;
+      end else if (since_q != ($clog2(DropBound) + 1)'(DropBound)) begin
+        since_q <= since_q + 1'b1;
+      end
+    end
+
+    a_no_abort_start :
+    assert property (!(start && queue_pop[c] && cell_abort[c]));
+
+    a_drop_bound :
+    assert property (cell_abort[c] && since_q == ($clog2(DropBound) + 1)'(DropBound)
+        |-> queue_empty[c]);
+
+    c_drop :
+    cover property (cell_abort[c] && queue_pop[c]);
+  end
 
   // one pulse per saturated block, for its cell, with the write of its last word
   for (genvar c = 0; c < NumCells; c++) begin : g_sat
@@ -84,6 +122,12 @@ bind ykp_fft ykp_fft_chk u_chk (
     .read_bank(antenna_q[0]),
     .write_bank(wctx.antenna[0]),
     .open_jobs(open_jobs),
+    .cell_abort(job.cell_abort),
+    .queue_push(job_push),
+    .queue_pop(u_queue.pop),
+    .queue_empty(u_queue.queue_empty),
+    .start(start_job),
+    .complete_now(complete_now),
     .port0_en(port0.en),
     .port1_en(port1.en),
     .port0_we(port0.we),
