@@ -270,5 +270,11 @@ Results
      - records equal to the fixed-point model in all 40 batches; 0 false alarms in 20,037 noise-only windows; detected set equal to the floating-point model on 1,988 of 2,000 occasions (99.40 %); power off by more than 0.2 dB on 8 of 4,708 detections, at most 0.33 dB (target missed); timing advance within 0.07 samples; 377 s on 8 cores
    * - ``make coverage``, seed 1, the tests of the Makefile's lists under Verilator, run by the CI script on a clean clone
      - lines 4,949 of 4,994 (99.10 %), branches 3,360 of 3,412 (98.48 %), no exclusions; 25 of 25 cover points hit; 253 s on 8 cores
+   * - ``perf_abort``, ``perf_abort_queued`` and ``perf_abort_running``, seed 1
+     - abort done 5 cycles after the later of the abort write and the last AXI response (4,887 after the write) with a read, a write and an item in flight; 5 cycles (2,220 after the write) with the cell's transform job queued behind the other cell's; 3,088 cycles (5,262 after the write) with the cell's job just started behind the other cell's; bound 6,144
+   * - ``rpt_latency_64``, seed 1
+     - all 64 detections and the summary written at a fixed memory latency of 1,000 cycles, none dropped, 10,182 to 26,354 cycles after the occasion's last sample
+   * - ``rpt_error_window``, seed 1
+     - the error response on the second record of cell 0 with two writes raised behind it, both skipped and written again; ``RRING_WR`` 17, ``CNT_RPT_ERROR`` 1, ``STATUS`` 9, ``IRQ_STATUS`` 9, all 18 records against the model
    * - ``make formal``, harnesses run in batches of at most two on 8 shared cores
      - ``ykp_sched_deficit`` proved (PDR, 26 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 20 (170 s), task ``cover`` reached all 5 cover statements within depth 32 (377 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` proved (PDR, 137 s), 6 of 6 cover statements within depth 40 (139 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40
