@@ -183,8 +183,8 @@ Checkers and proofs
      - unbounded (PDR)
      - for any eligibility, item size and weight sequence, each cell's credit stays between 0 and the quantum it was last set to or given plus 3, never above 63, a cell that is not eligible in a decision cycle holds no credit afterwards, only an eligible cell is granted, and an eligible cell waits at most 65 decision cycles
    * - ``ykp_rpt_seq.sby``, task ``bmc``
-     - bounded, 26 cycles from reset
+     - bounded, 23 cycles from reset
      - with a queue memory of two records (a queue of six), a ring of eight records, any AXI timing and error responses, responses of a cell in the order of its writes and each after its last data beat: every record written carries the sequence number of its production order, the response that counts for each record follows the rule of the interface specification (an error response loses its record and the responses of the cell's writes raised up to its cycle are skipped), counted records come in production order without repetition, the overflow flag is set exactly when records are missing before the counted one, every record produced is counted or dropped once the cell is idle, a cell has at most four writes outstanding, ``RRING_WR`` counts the OKAY responses that count, every write goes to the slot after ``RRING_WR`` and the writes before it and none starts while skipped answers are owed, and the queue, its stage and its memory stay within their sizes
    * - ``ykp_rpt_seq.sby``, task ``cover``
      - reachability, 32 cycles
-     - a written record with the overflow flag, a record refused by the ring full test, an error response, an error response with a write raised behind it, a skipped response, the answer to a record written again, three writes outstanding, detector and host records for one cell in one cycle, and a full queue are reachable
+     - a record kept with the overflow flag (its write lies beyond 32 cycles with a ring of eight), a record refused by the ring full test, an error response, an error response with a write raised behind it, a skipped response, the answer to a record written again, three writes outstanding, detector and host records for one cell in one cycle, and a full queue are reachable

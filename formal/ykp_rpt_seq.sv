@@ -250,7 +250,7 @@ module ykp_rpt_seq
   // reachability of the interesting cases
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
-      cp_overflow_written : cover (w_take && beat_q == BeatW'(1) && w_overflow_q);
+      cp_overflow_kept : cover (u_rpt.g_cell[0].u_cell.accept_first && u_rpt.g_cell[0].u_cell.overflow_q);
       cp_two_in_one_cycle : cover (det_valid && host_take && det_cell == host_cell);
       cp_ring_full :
       cover (u_rpt.g_cell[0].u_cell.first_valid && !u_rpt.g_cell[0].u_cell.ring_room_one);
