@@ -1,8 +1,8 @@
 [tasks]
-prove
-cover
-queue
-queue_cover
+prove host
+cover host
+queue fifo
+queue_cover fifo
 
 [options]
 prove: mode prove
@@ -19,12 +19,12 @@ queue: abc pdr
 queue_cover: smtbmc bitwuzla
 
 [script]
-prove cover: read_slang -D FORMAL ykp_pkg.sv ykp_arm_if.sv ykp_fe_stat_if.sv ykp_fft_stat_if.sv ykp_slot_if.sv ykp_release_if.sv ykp_rec_if.sv ykp_rpt_ctl_if.sv ykp_sched_ctl_if.sv ykp_regs.sv ykp_desc_fetch.sv ykp_cell_ctrl.sv ykp_host_roots.sv ykp_host.sv ykp_host_abort.sv --top ykp_host_abort
-prove cover: cutpoint w:u_host.g_cell*.u_cell.pending w:u_host.g_cell*.u_cell.late w:u_host.g_cell*.u_cell.header_bad w:u_host.g_cell*.u_cell.root_bad
-prove cover: prep -top ykp_host_abort
-queue queue_cover: read_slang -D FORMAL ykp_pkg.sv ykp_fft_fifo.sv ykp_fft_queue.sv ykp_host_abort_queue.sv --top ykp_host_abort_queue
-queue queue_cover: cutpoint w:u_queue.cell0_older
-queue queue_cover: prep -top ykp_host_abort_queue
+host: read_slang -D FORMAL ykp_pkg.sv ykp_arm_if.sv ykp_fe_stat_if.sv ykp_fft_stat_if.sv ykp_slot_if.sv ykp_release_if.sv ykp_rec_if.sv ykp_rpt_ctl_if.sv ykp_sched_ctl_if.sv ykp_regs.sv ykp_desc_fetch.sv ykp_cell_ctrl.sv ykp_host_roots.sv ykp_host.sv ykp_host_abort.sv --top ykp_host_abort
+host: cutpoint w:u_host.g_cell*.u_cell.pending w:u_host.g_cell*.u_cell.late w:u_host.g_cell*.u_cell.header_bad w:u_host.g_cell*.u_cell.root_bad
+host: prep -top ykp_host_abort
+fifo: read_slang -D FORMAL ykp_pkg.sv ykp_fft_fifo.sv ykp_fft_queue.sv ykp_host_abort_queue.sv --top ykp_host_abort_queue
+fifo: cutpoint w:u_queue.cell0_older
+fifo: prep -top ykp_host_abort_queue
 
 [files]
 ../rtl/ykp_pkg.sv
