@@ -227,14 +227,17 @@ The units around each harness are free inputs, constrained only by what the spec
      - the sample memory alone, with every half request, capture write and port access free, at most one front-end request per cycle, and the macros' read data cut
      - every half follows the request table of the sample memory section exactly (legal requests move it, all others leave it unchanged, and a take and a release of one correlated half leave it in CAPTURE), each macro is enabled and written exactly by the access of its half's owner with that owner's address and data, and each port returns the data of a performed read two cycles later and zero otherwise
    * - ``ykp_host_abort.sby``
-     - the host with both cells, a free register bus following the APB protocol, a memory that answers only reads it was asked for with bursts of 18 beats, slot releases only of armed slots and only in the cycle after a detector record of the cell, detector records and newly owed transforms only while the cell holds an armed slot, and ``wr_pending`` high exactly while a record taken by the report writer is unanswered. The forward FFT's job queues (``ykp_fft_queue``) take free jobs of a cell only while it holds an armed slot, with the transform around them free: a started transform ends at any later time, but not in two cycles running, and the scheduler takes every result at once. The scheduler owes a transform of the cell while the queues hold a job or result of it or a transform of it runs, besides free owed transforms of the front end. The ring compare of the fetch decision, the lateness test and the descriptor checks are cut, so any descriptor may be pending, late or invalid
-     - once the last of the abort write, the cell's last read beat or record answer, its last slot release, its last error record taken and its last owed transform lies 16 cycles back, the abort has completed unless the cell still waits for one of these. At abort done no read, record, armed slot, error record or owed transform of the cell remains and every slot is free. No descriptor read of the cell starts from the cycle after the abort write until ``CTRL.ENABLE`` is written again, no record of the cell arrives between abort done and that write, and a cell has at most one read outstanding. No transform of an aborting cell starts, and once the later of the abort write, the cell's last job taken and the end of its last transform lies 12 cycles back, the queues hold no job or result of the cell, so that only a transform already running delays the abort
+     - the host with both cells, a free register bus following the APB protocol, a memory that answers only reads it was asked for with bursts of 18 beats, slot releases only of armed slots and only in the cycle after a detector record of the cell, detector records and newly owed transforms only while the cell holds an armed slot, and ``wr_pending`` high exactly while a record taken by the report writer is unanswered. The ring compare of the fetch decision, the lateness test and the descriptor checks are cut, so any descriptor may be pending, late or invalid
+     - once the last of the abort write, the cell's last read beat or record answer, its last slot release, its last error record taken and its last owed transform lies 16 cycles back, the abort has completed unless the cell still waits for one of these. At abort done no read, record, armed slot, error record or owed transform of the cell remains and every slot is free. No descriptor read of the cell starts from the cycle after the abort write until ``CTRL.ENABLE`` is written again, no record of the cell arrives between abort done and that write, and a cell has at most one read outstanding
+   * - ``ykp_host_abort.sby``, tasks ``queue`` and ``queue_cover``
+     - the forward FFT's job queues (``ykp_fft_queue``) with free jobs, aborts and correlation flags, and the transform around them free: a started transform ends at any later time, but not in two cycles running, and the scheduler takes a waiting result in every cycle. A cell has at most four jobs queued or running and at most four jobs arrive during its abort, because a job exists only for a half in TRANSFORM and no capture starts while the cell aborts. An abort stays raised while the cell has a job queued or running, as the host holds it. The age order between the cells is cut, so either cell may go first
+     - no job of an aborting cell starts, and once the later of the abort's start, the cell's last job taken and the end of its last transform lies 32 cycles back, the cell has no job queued. The first task lets owed transforms end at any time, so the two tasks together bound the abort by the transform that is running and not by the jobs queued behind it. Reachable: a drop of each cell, a drop while a transform of the cell runs, and a cell drained after drops
 
    * - ``ykp_fft_feed_shift.sby``
      - the forward FFT with free jobs, half states, read data and result handshake, and the core's outputs cut
      - in every cycle in which the core takes the first sample of a block, the block's shift register equals the value it would hold if it were loaded in every cycle without a context push. This is the equivalence argument for mutant M17 (``dv/mutants/waivers.txt``)
 
-``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 6,144 cycles of the later of the abort write and the cell's last AXI response, and it must not wait past that bound unless a read or write of the cell is outstanding. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM and has one job at a time. A cell's jobs complete in the order the transform accepted them, except while the cell aborts, when its queued jobs are dropped ahead of the one running, and results reach the scheduler in the order of completion.
+``rtl/chk/ykp_smem_chk.sv`` repeats the sample memory properties as concurrent assertions (``a_half_next``, ``a_macro_owner``, ``a_macro_write``, ``a_fft_read_zero``, ``a_corr_read_zero``). ``rtl/chk/ykp_top_chk.sv`` checks the abort at the block's ports in every top-level test. The abort must complete within 6,144 cycles of the later of the abort write and the cell's last AXI response, and it must not wait past that bound unless a read or write of the cell is outstanding. At abort done nothing of the cell is outstanding, and no descriptor read or report write of the cell follows until the cell is enabled again. The same checker follows every capture half into the forward FFT. A half in TRANSFORM has its job waiting in the front end, queued or running. A half with a job in the transform is in CAPTURE or TRANSFORM and has one job at a time. A cell's jobs complete in the order the transform accepted them, except while the cell aborts, when its queued jobs are dropped ahead of the one running, and results reach the scheduler in the order of completion. ``rtl/chk/ykp_fft_chk.sv`` repeats the properties of the ``queue`` task as concurrent assertions (``a_no_abort_start``, ``a_drop_bound``).
 
 Gate-level simulation
 ---------------------
@@ -272,5 +275,11 @@ Results
      - records equal to the fixed-point model in all 40 batches; 0 false alarms in 20,037 noise-only windows; detected set equal to the floating-point model on 1,988 of 2,000 occasions (99.40 %); power off by more than 0.2 dB on 8 of 4,708 detections, at most 0.33 dB (target missed); timing advance within 0.07 samples; 377 s on 8 cores
    * - ``make coverage``, seed 1, the tests of the Makefile's lists under Verilator, run by the CI script on a clean clone
      - lines 4,949 of 4,994 (99.10 %), branches 3,360 of 3,412 (98.48 %), no exclusions; 25 of 25 cover points hit; 253 s on 8 cores
+   * - ``perf_abort``, ``perf_abort_queued`` and ``perf_abort_running``, seed 1
+     - abort done 5 cycles after the later of the abort write and the last AXI response (4,887 after the write) with a read, a write and an item in flight; 5 cycles (2,220 after the write) with the cell's transform job queued behind the other cell's; 3,088 cycles (5,262 after the write) with the cell's job just started behind the other cell's; bound 6,144
+   * - ``rpt_latency_64``, seed 1
+     - all 64 detections and the summary written at a fixed memory latency of 1,000 cycles, none dropped, 10,182 to 26,354 cycles after the occasion's last sample
+   * - ``rpt_error_window``, seed 1
+     - the error response on the second record of cell 0 with two writes raised behind it, both skipped and written again; ``RRING_WR`` 17, ``CNT_RPT_ERROR`` 1, ``STATUS`` 9, ``IRQ_STATUS`` 9, all 18 records against the model
    * - ``make formal``, harnesses run in batches of at most two on 8 shared cores
      - ``ykp_sched_deficit`` proved (PDR, 26 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 20 (170 s), task ``cover`` reached all 5 cover statements within depth 32 (377 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` proved (PDR, 137 s), 6 of 6 cover statements within depth 40 (139 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40
