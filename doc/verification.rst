@@ -266,5 +266,7 @@ Results
      - records equal to the fixed-point model in all 40 batches; 0 false alarms in 20,037 noise-only windows; detected set equal to the floating-point model on 1,988 of 2,000 occasions (99.40 %); power off by more than 0.2 dB on 8 of 4,708 detections, at most 0.33 dB (target missed); timing advance within 0.07 samples; 377 s on 8 cores
    * - ``make coverage``, seed 1, the tests of the Makefile's lists under Verilator, run by the CI script on a clean clone
      - lines 4,949 of 4,994 (99.10 %), branches 3,360 of 3,412 (98.48 %), no exclusions; 25 of 25 cover points hit; 253 s on 8 cores
+   * - ``make gate-level``, seed 1, on the netlist of ``make synth``
+     - ``short_one_root`` compiled in two states: records equal to the fixed-point model in 1,572 s with the build, on 8 cores shared with other work (the netlist of an earlier revision of the detector took 331 s under light load); reset from unknown state: every handshake and interrupt output known
    * - ``make formal``, harnesses run in batches of at most two on 8 shared cores
      - ``ykp_sched_deficit`` proved (PDR, 26 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 20 (170 s), task ``cover`` reached all 5 cover statements within depth 32 (377 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` proved (PDR, 137 s), 6 of 6 cover statements within depth 40 (139 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40
