@@ -281,5 +281,7 @@ Results
      - all 64 detections and the summary written at a fixed memory latency of 1,000 cycles, none dropped, 10,182 to 26,354 cycles after the occasion's last sample
    * - ``rpt_error_window``, seed 1
      - the error response on the second record of cell 0 with two writes raised behind it, both skipped and written again; ``RRING_WR`` 17, ``CNT_RPT_ERROR`` 1, ``STATUS`` 9, ``IRQ_STATUS`` 9, all 18 records against the model
+   * - ``make gate-level``, seed 1, on the netlist of ``make synth``
+     - ``short_one_root`` compiled in two states: records equal to the fixed-point model in 1,572 s with the build, on 8 cores shared with other work (the netlist of an earlier revision of the detector took 331 s under light load); reset from unknown state: every handshake and interrupt output known
    * - ``make formal``, harnesses run in batches of at most two on 8 shared cores
      - ``ykp_sched_deficit`` proved (PDR, 26 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 20 (170 s), task ``cover`` reached all 5 cover statements within depth 32 (377 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` proved (PDR, 137 s), 6 of 6 cover statements within depth 40 (139 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40
