@@ -277,4 +277,4 @@ Results
    * - ``rpt_error_window``, seed 1
      - the error response on the second record of cell 0 with two writes raised behind it, both skipped and written again; ``RRING_WR`` 17, ``CNT_RPT_ERROR`` 1, ``STATUS`` 9, ``IRQ_STATUS`` 9, all 18 records against the model
    * - ``make formal``, harnesses run in batches of at most two on 8 shared cores
-     - ``ykp_sched_deficit`` proved (PDR, 26 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 20 (170 s), task ``cover`` reached all 5 cover statements within depth 32 (377 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` proved (PDR, 137 s), 6 of 6 cover statements within depth 40 (139 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40
+     - ``ykp_sched_deficit`` proved (PDR, 26 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 23 (1,091 s), task ``cover`` reached all 9 cover statements within depth 32 (275 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` task ``prove`` proved (PDR, 568 s), 6 of 6 cover statements within depth 40 (335 s), task ``queue`` proved (PDR, 67 s), 6 of 6 cover statements within depth 30 (8 s); ``ykp_fft_feed_shift`` proved (PDR, 15 s), 1 of 1 cover statement within depth 40. The ``ykp_rpt_seq``, ``ykp_host_abort`` and ``ykp_fft_feed_shift`` figures are from their own runs on a machine loaded by other work; ``ykp_sched_deficit`` and ``ykp_smem_halves`` were not rerun
