@@ -252,7 +252,10 @@ module ykp_fe_cell
   assign take_grant_rep = take_grant ? (take_pend_q[0] ? 2'b01 : 2'b10) : 2'b00;
   assign taken_now = taken_q | take_grant_rep;
   assign close_abort = cell_abort && cap_active_q;
-  assign close_late = cap_active_q && !cell_abort && (elapsed_q == cap_deadline_q);
+  // The deadline settles two cycles after the start. Until then it holds the last capture's
+  // value, or a value never written after reset, so the compare waits for the first sample tick.
+  assign close_late = cap_active_q && !cell_abort && (elapsed_q != '0) &&
+      (elapsed_q == cap_deadline_q);
   assign close = close_abort || close_late;
 
   // repetition complete: all four antennas written
