@@ -235,6 +235,8 @@ Gate-level simulation
 
 ``make gate-level`` runs the netlist of ``make synth`` in two ways, and ``make pnr`` fails unless both pass. The top-level test ``short_one_root`` (one short root with one detection, its summary and the record interrupt) is compiled with the netlist in two states, every register starting from a value drawn from the seed as in the RTL tests, and its records must equal the fixed-point model. The standard cells are modelled from their Liberty functions for this run, because the kit's cell models use primitives that the compiled mode does not take. The reset test starts every register of the netlist unknown, holds reset for 16 cycles with idle inputs and requires every handshake and interrupt output to be known from the eighth reset cycle on and for 256 cycles after reset. It runs event-driven in four states with the kit's cell and SRAM models.
 
+The netlist of the revision before the fix below was also run from unknown state in four states through ``short_one_root``, with a monitor of every register, to find the unknown status bits of earlier runs. Unknown values spread through the block within 25 cycles of the start of the first capture. The front end closes a capture that misses its deadline, and the deadline register is written two cycles after the start. For those two cycles the close compared the elapsed count with the previous capture's deadline, or after reset with a value never written, and the RTL hid this because an unknown ``if`` condition takes the else branch. A power-up deadline of zero would have closed the first capture after reset as incomplete. The close now waits for the first sample tick, as the deadline of a skipped occasion already did. The netlist with the fix has not yet been run that way. A few data registers are unknown from reset until first written (the correlator's PDP read target, the front end's written repetition, the host's late-descriptor compare) and reach no control before that. No unknown value was traced to the cell or SRAM models: the kit's SRAM models neither write nor read under an unknown enable. The directed tests ``desc_err`` and ``irq`` passed on the same netlist from unknown state in four states, with every record and ``IRQ_STATUS`` read as expected. These four-state runs are not part of ``make gate-level``, because ``short_one_root`` takes about an hour that way.
+
 Results
 -------
 
