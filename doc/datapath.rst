@@ -59,7 +59,7 @@ A PDP buffer holds M unsigned 32-bit points. Word w (0 ≤ w < M/2) holds point 
 Unit boundaries
 ---------------
 
-A path from one unit to another should pass the logic of one of the two units only, so each signal of a link between units should either leave a register of the sending unit with no logic behind it or enter registers of the receiving unit with no logic in front of them. The table below gives, for every link of ``ykp_top`` and each direction, the members registered on each side, as read from the RTL elaborated by Yosys. A member that both sides register is listed under the sender. The members under "not registered" pass logic in both units (a handshake decode, a request arbiter, a read mux, or a gate with ``rst_n``). They do not miss timing in ``make synth`` at present, but they make the timing of each unit alone depend on its neighbours, and they are open for rework.
+A path from one unit to another should pass the logic of one of the two units only, so each signal of a link between units should either leave a register of the sending unit with no logic behind it or enter registers of the receiving unit with no logic in front of them. The table below gives, for every link of ``ykp_top`` and each direction, the members registered on each side, as read from the RTL elaborated by Yosys. A member that both sides register is listed under the sender. The members under "not registered" pass logic in both units (a handshake decode, a request arbiter, a read mux, or a gate with ``rst_n``). No negative endpoint of ``make synth`` has its path on one of them, but they make the timing of each unit alone depend on its neighbours, and they are open for rework.
 
 .. list-table::
    :header-rows: 1
