@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. Rows DR-17 to DR-22 come from a second reading of the plan against the requirements, in which nothing was run; each was then tried on the design, and the fix column says whether the design already handled it. Rows DR-23 to DR-33 come from the review of the changed plan (forward FFT scaling, window guard register, sidelobe rule by distance, capture and abort bookkeeping, front-end arithmetic), with two found while the change was built. Rows DR-34 and DR-35 record two later changes to the architecture, the abort of the forward FFT's queued work and several report writes in flight, each with the case that showed the need for it. The last column names the test or run that covers the row, or says that none does yet.
+The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. Rows DR-17 to DR-22 come from a second reading of the plan against the requirements, in which nothing was run; each was then tried on the design, and the fix column says whether the design already handled it. Rows DR-23 to DR-33 come from the review of the changed plan (forward FFT scaling, window guard register, sidelobe rule by distance, capture and abort bookkeeping, front-end arithmetic), with two found while the change was built. Rows DR-34 and DR-35 record two later changes to the architecture, the abort of the forward FFT's queued work and several report writes in flight, each with the case that showed the need for it. Rows DR-36 to DR-40 come from the review of that changed plan by one reviewer who had no part in it; each was then checked against the design, and the fix column says whether the design already handled it. The last column names the test or run that covers the row, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -187,3 +187,28 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - Up to four record writes outstanding per cell, to consecutive slots from ``RRING_WR``, with responses in order by ID. An error response loses its record and leaves ``RRING_WR``. The writes behind it are answered but not counted and their records are written again from the failed slot, so the index never passes a slot not written OKAY and no slot below it is stale. The queue holds 68 records, counted until their write is answered.
      - top-level tests ``rpt_latency_64`` (64 detections at a latency of 1,000 cycles), ``rpt_error_window`` (error on the second of four writes outstanding) and ``rpt_error``; formal ``ykp_rpt_seq``
+   * - DR-36
+     - A capture of the aborting cell ends and hands its half to the forward FFT a cycle after the queued jobs were dropped. If the drop acts once, at the abort write, that job survives, runs after the other cell's transform and ends about 9,400 cycles after the abort write, beyond the 6,144-cycle bound, and the other cell waits behind a transform whose output is thrown away.
+     - medium
+     - Already handled: the abort reaches the forward FFT as a level held from the abort write until the abort completes, and no queued job of an aborting cell is started, whenever it arrived. Such a job is dropped within two cycles and reported as done, so its half is freed.
+     - top-level tests ``perf_abort_running`` and ``perf_abort_queued``; formal ``ykp_host_abort`` (queue tasks: no job of an aborting cell starts, its queued jobs leave within 32 cycles)
+   * - DR-37
+     - After an error response, the writes behind it are answered but not counted. If those answers released their queue entries and ring slots, a ring of eight at write index 4 with four writes in flight would admit four new records, and the rewrites would then overwrite slots that software has not read. An abort could also complete while rewrites were still owed.
+     - high
+     - Already handled: a record leaves the report queue and gives back its ring slot only on its own counted response (an OKAY that advances ``RRING_WR``, or the error that loses it). Uncounted answers release nothing, and the abort waits until no rewrite is owed. The ring-full rule in the interface specification now says so.
+     - top-level test ``rpt_error_window``; formal ``ykp_rpt_seq`` (ring of eight, four writes in flight, bounded to depth 23, which does not reach the first answer of a rewritten record)
+   * - DR-38
+     - An abort with a full ring: the aborted summary is dropped because the ring is full, and an abort that waited for its summary to be written would never complete while software waits for the abort before reading the ring.
+     - medium
+     - Already handled: the abort waits until every record of the cell has left the report queue, which a dropped or lost record does. The interface specification said "written" and now names the three ways out.
+     - no test aborts a cell with a full ring yet (listed in the known issues)
+   * - DR-39
+     - A record that carries the overflow flag is lost to an error response. The records behind it were stamped without the flag, so software sees a gap with no flag, which the specification calls a write-error loss although a record was also dropped.
+     - low
+     - Not fixed in this release: the flag is stamped when a record enters the report queue. ``CNT_DROPPED`` still counts the drop. Stamping the flag at each write and keeping it pending until a record that carries it is answered OKAY is the fix, and it is listed in the known issues.
+     - none
+   * - DR-40
+     - AXI4 lets write data come before its address. If a cell's write data could precede its ``awvalid``, the set of writes behind an error response, which is defined by ``awvalid``, would not be visible at the ports, and a shared W channel could pair one cell's data with the other cell's address.
+     - low
+     - No change: the block never raises ``wvalid`` of a burst before its ``awvalid``, as the interface specification states, so the set is defined at the ports.
+     - the testbench's AXI checker in every top-level test

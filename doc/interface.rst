@@ -380,7 +380,7 @@ Every occasion taken for capture ends with exactly one summary record. A cell ke
 Report ring
 -----------
 
-The report ring of a cell holds 2^``RRING_LOG2`` records of 32 bytes at ``RRING_BASE``, which must be 32-byte aligned. Record index i is at ``RRING_BASE`` + 32 × (i mod 2^``RRING_LOG2``). The records of a cell are written in sequence order, each to the slot after the one before, so that up to four writes are outstanding at the slots ``RRING_WR`` to ``RRING_WR`` + 3. The responses carry the cell's ID and therefore arrive in the order of the writes. ``RRING_WR`` advances by one with each OKAY response, so software never sees a record before it is in memory and the slots up to ``RRING_WR`` hold the records in sequence order. The ring is full when ``RRING_WR`` plus the records accepted and not yet written minus ``RRING_RD`` (modulo 2^16) equals its size. A write of ``RRING_RD`` is seen by the full test from the second cycle after its access phase, and records tested earlier see the old value.
+The report ring of a cell holds 2^``RRING_LOG2`` records of 32 bytes at ``RRING_BASE``, which must be 32-byte aligned. Record index i is at ``RRING_BASE`` + 32 × (i mod 2^``RRING_LOG2``). The records of a cell are written in sequence order, each to the slot after the one before, so that up to four writes are outstanding at the slots ``RRING_WR`` to ``RRING_WR`` + 3. The responses carry the cell's ID and therefore arrive in the order of the writes. ``RRING_WR`` advances by one with each OKAY response, so software never sees a record before it is in memory and the slots up to ``RRING_WR`` hold the records in sequence order. The ring is full when ``RRING_WR`` plus the records accepted and not yet answered with a counted OKAY minus ``RRING_RD`` (modulo 2^16) equals its size. A record that waits to be written again keeps its place in this count and in the report queue. A write of ``RRING_RD`` is seen by the full test from the second cycle after its access phase, and records tested earlier see the old value.
 
 A write response other than OKAY loses the record in it: ``RRING_WR`` stays at the slot of that record, ``CNT_RPT_ERROR`` counts the record, and ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set. The writes of the cell behind it went to the slots after the failed one, so they are written again. These are the writes whose ``awvalid`` was raised before or in the cycle of the error response, because no write of a cell is started in a cycle in which one of its responses is taken. Their own responses, OKAY or not, change no register and set no status bit. Once the last of them has arrived, their records are written again in sequence order from the failed slot on, and no other write of the cell is issued before then. A lost record keeps its sequence number, so software sees the loss as a gap in the sequence numbers that neither ``CNT_DROPPED`` nor an overflow flag accounts for. Every slot below ``RRING_WR`` holds the record that was written there with an OKAY response that counted, and a slot never holds a record of an earlier lap once ``RRING_WR`` has passed it. A slot at or above ``RRING_WR`` can hold a record that will be written again elsewhere, and software must not read it.
 
@@ -606,4 +606,4 @@ Writing ``CTRL.ENABLE`` to 1 starts descriptor fetch. Writing it to 0 stops furt
 - transform jobs of the cell that have not started are dropped and their halves freed, and a transform of the cell already running completes and is discarded;
 - records already accepted by the report writer are written.
 
-The abort completes when the cell will make no further access for work from before it: every descriptor slot of the cell is free, so every summary has been produced, the forward FFT, the correlator and the detector hold no work of the cell, the cell's report queue is empty, with the aborted summaries written, and no AXI read or write of the cell is outstanding. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0, ENABLE reads 0 and ``IRQ_STATUS`` bit 6 is set. This happens within 6,144 cycles of the later of the abort write and the cell's last AXI response. The bound covers a transform of the cell that is running when the abort is written, which ends at most about 5,300 cycles later (1,024 points, started while the transform ahead of it still writes). The other cell is never disturbed. Writes to ``CTRL`` other than clearing ENABLE are ignored while an abort is in progress.
+The abort completes when the cell will make no further access for work from before it: every descriptor slot of the cell is free, so every summary has been produced, the forward FFT, the correlator and the detector hold no work of the cell, every record of the cell has left the report queue (written with a counted OKAY response, dropped because the ring or the queue was full, or lost to an error response, so a full ring never holds the abort back), and no AXI read or write of the cell is outstanding. ``CTRL.ABORT`` and ``STATUS`` bit 1 then read 0, ENABLE reads 0 and ``IRQ_STATUS`` bit 6 is set. This happens within 6,144 cycles of the later of the abort write and the cell's last AXI response. The bound covers a transform of the cell that is running when the abort is written, which ends at most about 5,300 cycles later (1,024 points, started while the transform ahead of it still writes). The other cell is never disturbed. Writes to ``CTRL`` other than clearing ENABLE are ignored while an abort is in progress.
