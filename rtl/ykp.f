@@ -35,6 +35,8 @@ ykp_det_eval.sv
 ykp_det_interp.sv
 ykp_det_lane.sv
 ykp_det_mult.sv
+ykp_det_readout.sv
+ykp_det_setup.sv
 ykp_det_sidelobe_rom.sv
 ykp_fe.sv
 ykp_fe_cell.sv
@@ -48,6 +50,7 @@ ykp_fft_bf.sv
 ykp_fft_core.sv
 ykp_fft_delay.sv
 ykp_fft_fifo.sv
+ykp_fft_queue.sv
 ykp_fft_rom.sv
 ykp_fft_twiddle.sv
 ykp_host.sv

@@ -57,7 +57,15 @@ module ykp_tb_perf_mon
     input logic [63:0] wdata,
     input logic        bvalid,
     input logic        bready,
-    input logic [ 0:0] bid
+    input logic [ 0:0] bid,
+
+    // forward FFT queues and transform, for the abort triggers
+    input logic [NumCells-1:0] fft_queued,
+    input logic                fft_reading,
+    input cell_t               fft_read_cell,
+    input logic                fft_first_antenna,
+    input logic [         1:0] fft_open,
+    input cell_t               fft_write_cell
 );
 
   localparam int unsigned Cells = NumCells;
@@ -226,6 +234,10 @@ module ykp_tb_perf_mon
   rec_t w_record;
   int unsigned w_beat;
   int unsigned w_count[Cells];
+  // highest sequence number written per cell; a record written again after an error response is
+  // taken only once
+  bit w_seen[Cells];
+  logic [15:0] w_last_seq[Cells];
   int unsigned occasion_records[Cells];
   int unsigned patched[Cells];
   int unsigned absent[Cells];
@@ -247,6 +259,7 @@ module ykp_tb_perf_mon
       last_response[c] = 0;
       abort_open[c] = 0;
       w_count[c] = 0;
+      w_seen[c] = 0;
       was_eligible[c] = 0;
       join_open[c] = 0;
       third_pending_key[c].delete();
@@ -749,6 +762,25 @@ module ykp_tb_perf_mon
     w_count[c]++;
   endfunction
 
+  function automatic bit first_write(int c, logic [15:0] seq);
+    if (w_seen[c] && (seq - w_last_seq[c]) >= 16'h8000) return 0;
+    if (w_seen[c] && seq == w_last_seq[c]) return 0;
+    w_seen[c] = 1;
+    w_last_seq[c] = seq;
+    return 1;
+  endfunction
+
+  // a job of the cell waits in the forward FFT's queue while the transform reads the other cell's
+  function automatic bit fft_queued_behind(int c);
+    return fft_queued[c] && fft_reading && fft_read_cell != cell_t'(c);
+  endfunction
+
+  // the transform has just started a job of the cell while it still writes the other cell's
+  function automatic bit fft_started(int c);
+    return fft_reading && fft_read_cell == cell_t'(c) && fft_first_antenna && fft_open == 2'd2 &&
+        fft_write_cell != cell_t'(c);
+  endfunction
+
   // abort of a cell may start once it has a read and a write outstanding and an item in the IFFT
   function automatic bit abort_ready(int c);
     return reads_out[c] != 0 && writes_out[c] != 0 && cycle - last_item_cycle[c] < 512 &&
@@ -986,7 +1018,7 @@ module ykp_tb_perf_mon
         if (w_beat < ykp_tb_pkg::RecWords) w_record[w_beat] = wdata;
         w_beat++;
         if (wlast) begin
-          if (enabled) begin
+          if (enabled && first_write(int'(w_record[0][9]), w_record[0][31:16])) begin
             if (w_record[0][7:0] == 8'd1 || w_record[0][7:0] == 8'd2)
               occasion_records[w_record[0][9]]++;
             patch_expected(int'(w_record[0][9]), w_record);
@@ -1183,5 +1215,11 @@ bind ykp_top ykp_tb_perf_mon u_perf_mon (
     .wdata     (m_axi_wdata),
     .bvalid    (m_axi_bvalid),
     .bready    (m_axi_bready),
-    .bid       (m_axi_bid)
+    .bid       (m_axi_bid),
+    .fft_queued(~u_fft.u_queue.queue_empty),
+    .fft_reading(u_fft.seq_q != 2'd0),
+    .fft_read_cell(u_fft.job_q.cell_id),
+    .fft_first_antenna(u_fft.antenna_q == '0),
+    .fft_open(u_fft.open_jobs),
+    .fft_write_cell(u_fft.wctx_q.cell_id)
 );
