@@ -20,4 +20,8 @@ ykp_ram_2p.sv
 ykp_ram_dp.sv
 ykp_fe_fifo.sv
 ykp_fe_mult.sv
+ykp_ul_host_check.sv
+ykp_ul_host_fetch.sv
+ykp_ul_host_regs.sv
+ykp_ul_host.sv
 ykp_ul_top.sv
