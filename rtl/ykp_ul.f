@@ -24,4 +24,7 @@ ykp_ul_host_check.sv
 ykp_ul_host_fetch.sv
 ykp_ul_host_regs.sv
 ykp_ul_host.sv
+ykp_ul_sched_arb.sv
+ykp_ul_sched_cell.sv
+ykp_ul_sched.sv
 ykp_ul_top.sv

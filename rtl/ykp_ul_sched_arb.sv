@@ -1,0 +1,74 @@
+module ykp_ul_sched_arb
+  import ykp_ul_pkg::*;
+#(
+    parameter int unsigned CostW = RbW,
+    parameter int unsigned QuantumUnit = MaxRb,
+    parameter int unsigned CreditW = 11
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic decide,
+    input logic [NumCells-1:0] eligible,
+    input logic [NumCells-1:0][CostW-1:0] cost,
+    input logic [NumCells-1:0][CellWeightW-1:0] weight,
+    output logic grant,
+    output cell_t grant_cell,
+    output logic replenish,
+    output logic [NumCells-1:0][CreditW-1:0] credit
+);
+
+  logic [NumCells-1:0][CreditW-1:0] quantum;
+  logic [NumCells-1:0][CreditW-1:0] credit_now;
+  logic [NumCells-1:0][CreditW-1:0] credit_d;
+  logic [NumCells-1:0] member_q;
+  logic [NumCells-1:0] can_pay;
+  logic [NumCells-1:0] candidate;
+  logic new_round;
+  cell_t last_q;
+
+  // a cell that joins starts a new round with every eligible cell at its quantum
+  assign new_round = (eligible & ~member_q) != '0;
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_cell
+    logic [CellWeightW-1:0] weight_used;
+    assign weight_used = (weight[c] == '0) ? CellWeightW'(1) : weight[c];
+    assign quantum[c] = CreditW'(weight_used) * CreditW'(QuantumUnit);
+    assign credit_now[c] = (new_round && eligible[c]) ? quantum[c] : credit[c];
+    assign can_pay[c] = credit_now[c] >= CreditW'(cost[c]);
+  end
+
+  assign candidate = eligible & can_pay;
+  assign grant = decide && candidate != '0;
+  assign replenish = decide && eligible != '0 && candidate == '0;
+
+  // interleave the cells that can pay
+  always_comb begin
+    if (candidate == '1) grant_cell = ~last_q;
+    else grant_cell = candidate[1] ? cell_t'(1) : cell_t'(0);
+  end
+
+  always_comb begin
+    credit_d = credit;
+    if (decide) begin
+      for (int c = 0; c < NumCells; c++) begin
+        if (!eligible[c]) credit_d[c] = '0;
+        else if (grant && grant_cell == cell_t'(c)) credit_d[c] = credit_now[c] - CreditW'(cost[c]);
+        else if (replenish) credit_d[c] = credit_now[c] + quantum[c];
+        else credit_d[c] = credit_now[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit   <= '0;
+      member_q <= '0;
+      last_q   <= cell_t'(1);
+    end else begin
+      credit <= credit_d;
+      if (decide) member_q <= eligible;
+      if (grant) last_q <= grant_cell;
+    end
+  end
+
+endmodule
