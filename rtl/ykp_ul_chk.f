@@ -1,0 +1,2 @@
+chk/ykp_ul_host_chk.sv
+chk/ykp_ul_sched_chk.sv
