@@ -39,6 +39,7 @@ module ykp_ul_host
   logic [NumCells-1:0] fetch_error;
   logic [NumCells-1:0] fetch_busy;
   logic [NumCells-1:0] abort_seen_q;
+  logic [NumCells-1:0] idle_q;
   logic [NumCells-1:0] abort_done;
   logic [NumCells-1:0] units_busy;
 
@@ -129,12 +130,19 @@ module ykp_ul_host
   assign units_busy = ctl.sched_busy | ctl.rd_busy | ctl.ref_busy | ctl.chest_busy
       | ctl.mmse_busy | ctl.eq_busy | ctl.wr_busy;
 
+  // the cell must be idle in two cycles running, to cover a record that is passing between
+  // two units and is not yet counted as busy by the receiving one
   always_ff @(posedge clk) begin
-    if (!rst_n) abort_seen_q <= '0;
-    else abort_seen_q <= abort & ~abort_done;
+    if (!rst_n) begin
+      abort_seen_q <= '0;
+      idle_q <= '0;
+    end else begin
+      abort_seen_q <= abort & ~abort_done;
+      idle_q <= ~units_busy & ~fetch_busy;
+    end
   end
 
-  assign abort_done = abort & abort_seen_q & ~units_busy & ~fetch_busy;
+  assign abort_done = abort & abort_seen_q & idle_q & ~units_busy & ~fetch_busy;
   assign ctl.abort  = abort;
 
   logic unused_pprot;
