@@ -20,4 +20,11 @@ ykp_ram_2p.sv
 ykp_ram_dp.sv
 ykp_fe_fifo.sv
 ykp_fe_mult.sv
+ykp_ul_rd_gen.sv
+ykp_ul_rd_buf.sv
+ykp_ul_rd.sv
+ykp_ul_wr_out.sv
+ykp_ul_wr_data.sv
+ykp_ul_wr_cell.sv
+ykp_ul_wr.sv
 ykp_ul_top.sv
