@@ -27,4 +27,11 @@ ykp_ul_host.sv
 ykp_ul_sched_arb.sv
 ykp_ul_sched_cell.sv
 ykp_ul_sched.sv
+ykp_ul_rd_gen.sv
+ykp_ul_rd_buf.sv
+ykp_ul_rd.sv
+ykp_ul_wr_out.sv
+ykp_ul_wr_data.sv
+ykp_ul_wr_cell.sv
+ykp_ul_wr.sv
 ykp_ul_top.sv
