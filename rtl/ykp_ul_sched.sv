@@ -29,6 +29,7 @@ module ykp_ul_sched
   logic [NumCells-1:0] note_valid;
   note_t [NumCells-1:0] cell_note;
   logic [NumCells-1:0] note_accept;
+  logic [NumCells-1:0] refilling;
   logic [NumCells-1:0] release_valid;
   logic [NumCells-1:0][DescSlotW-1:0] release_slot;
 
@@ -102,6 +103,7 @@ module ykp_ul_sched
         .note_valid      (note_valid[c]),
         .note            (cell_note[c]),
         .note_accept     (note_accept[c]),
+        .refilling       (refilling[c]),
         .release_valid   (release_valid[c]),
         .release_slot    (release_slot[c]),
         .busy            (ctl.sched_busy[c])
@@ -141,8 +143,9 @@ module ykp_ul_sched
   assign alloc.req_desc_slot = lookup_slot_q;
   assign alloc.req_alloc = lookup_alloc_q;
 
-  // deficit-weighted round robin into the item register
-  assign decide = !out_valid_q;
+  // deficit-weighted round robin into the item register; a cell still looking up its next
+  // item would otherwise count as not eligible and lose its place in the round
+  assign decide = !out_valid_q && refilling == '0;
 
   ykp_ul_sched_arb #(
       .CostW      (RbW),

@@ -41,6 +41,7 @@ module ykp_ul_sched_cell
     output note_t note,
     input  logic  note_accept,
 
+    output logic                 refilling,
     output logic                 release_valid,
     output logic [DescSlotW-1:0] release_slot,
     output logic                 busy
@@ -94,13 +95,11 @@ module ykp_ul_sched_cell
   logic last_item;
   logic advance;
   logic pop;
-  logic in_items;
 
   assign head = held_q[0];
   assign head_valid = count_q != '0;
   assign full = count_q == 2'd2;
   assign head_done = state_q == CellSummary || state_q == CellDescErr;
-  assign in_items = state_q == CellReq || state_q == CellWait || state_q == CellCand;
 
   always_comb begin
     pushed = '0;
@@ -299,7 +298,7 @@ module ykp_ul_sched_cell
   assign release_slot = head.slot;
   assign busy = head_valid || state_q != CellIdle || out_holds;
 
-  logic unused_state;
-  assign unused_state = in_items;
+  // a candidate is on its way, so the arbiter holds its decision for a few cycles
+  assign refilling = !abort && (state_q == CellStart || state_q == CellReq || state_q == CellWait);
 
 endmodule
