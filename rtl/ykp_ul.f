@@ -20,4 +20,8 @@ ykp_ram_2p.sv
 ykp_ram_dp.sv
 ykp_fe_fifo.sv
 ykp_fe_mult.sv
+ykp_ul_eq_sine.sv
+ykp_ul_eq_layer.sv
+ykp_ul_eq_out.sv
+ykp_ul_eq.sv
 ykp_ul_top.sv
