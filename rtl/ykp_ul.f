@@ -34,4 +34,8 @@ ykp_ul_wr_out.sv
 ykp_ul_wr_data.sv
 ykp_ul_wr_cell.sv
 ykp_ul_wr.sv
+ykp_ul_eq_sine.sv
+ykp_ul_eq_layer.sv
+ykp_ul_eq_out.sv
+ykp_ul_eq.sv
 ykp_ul_top.sv
