@@ -24,4 +24,7 @@ ykp_ul_eq_sine.sv
 ykp_ul_eq_layer.sv
 ykp_ul_eq_out.sv
 ykp_ul_eq.sv
+ykp_ul_mmse_seed.sv
+ykp_ul_mmse_core.sv
+ykp_ul_mmse.sv
 ykp_ul_top.sv
