@@ -54,8 +54,7 @@ module ykp_ul_mmse_core
     Idle,
     Gram,
     Norm,
-    Pivot,
-    Numer,
+    Column,
     Seed,
     SeedLoad,
     NewtonT,
@@ -177,10 +176,12 @@ module ykp_ul_mmse_core
 
   // state of the group in work
   phase_e phase_q;
-  logic wait_q;
   logic [1:0] row_q;
   logic [1:0] col_q;
   logic [1:0] term_q;
+  logic [1:0] iss_row_q;
+  logic [1:0] iss_col_q;
+  logic iss_done_q;
   logic newton_q;
   logic [LayerCountW-1:0] layers_q;
   logic signed [ScaleW-1:0] scale_q;
@@ -208,6 +209,7 @@ module ykp_ul_mmse_core
   logic [GainW-1:0] mean_q[MaxLayers];
 
   logic [1:0] last_layer;
+  logic [1:0] lane_mask_col;
 
   assign last_layer = 2'(layers_q - 1'b1);
   assign idle = phase_q == Idle;
@@ -230,7 +232,7 @@ module ykp_ul_mmse_core
       .value(seed_value)
   );
 
-  // operands of the phase
+  // operands of the next op; independent ops of a phase issue back to back
   always_comb begin
     issue = 1'b0;
     lane_conj = 1'b0;
@@ -240,73 +242,73 @@ module ykp_ul_mmse_core
     end
     unique case (phase_q)
       Gram: begin
-        issue = !wait_q;
+        issue = !iss_done_q;
         lane_conj = 1'b1;
         for (int k = 0; k < Lanes; k++) begin
-          lane_a[k].i = WordW'(h_q[k][col_q].i);
-          lane_a[k].q = WordW'(h_q[k][col_q].q);
-          lane_b[k].i = WordW'(h_q[k][row_q].i);
-          lane_b[k].q = WordW'(h_q[k][row_q].q);
+          lane_a[k].i = WordW'(h_q[k][iss_col_q].i);
+          lane_a[k].q = WordW'(h_q[k][iss_col_q].q);
+          lane_b[k].i = WordW'(h_q[k][iss_row_q].i);
+          lane_b[k].q = WordW'(h_q[k][iss_row_q].q);
         end
       end
-      Pivot, Numer: begin
-        issue = !wait_q && col_q != '0;
+      Column: begin
+        issue = !iss_done_q && col_q != '0;
         lane_conj = 1'b1;
         for (int k = 0; k < Lanes; k++) begin
           if (2'(k) < col_q) begin
-            lane_a[k] = num_q[row_q][k];
+            lane_a[k] = num_q[iss_row_q][k];
             lane_b[k] = low_q[col_q][k];
           end
         end
       end
       NewtonT, MeanT: begin
-        issue = !wait_q;
+        issue = !iss_done_q;
         lane_a[0].i = rd_q;
         lane_b[0].i = ry_q;
       end
       NewtonY, MeanY: begin
-        issue = !wait_q;
+        issue = !iss_done_q;
         lane_a[0].i = ry_q;
         lane_b[0].i = ru_q;
       end
       Lower: begin
-        issue = !wait_q;
+        issue = !iss_done_q;
         for (int k = 0; k < Lanes - 1; k++) begin
           if (int'(col_q) + k + 1 < MaxLayers) lane_a[k] = num_q[2'(int'(col_q)+k+1)][col_q];
           lane_b[k].i = rec_q[col_q];
         end
       end
       Forward: begin
-        issue = !wait_q && row_q != '0;
+        issue = !iss_done_q && row_q != '0;
         for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = low_q[row_q][term_q];
-          lane_b[k] = sub_q[term_q][k];
+          lane_a[k] = low_q[row_q][iss_col_q];
+          lane_b[k] = sub_q[iss_col_q][k];
         end
       end
       Scale: begin
-        issue = !wait_q;
+        issue = !iss_done_q;
         for (int k = 0; k < Lanes; k++) begin
-          lane_a[k]   = sub_q[row_q][k];
-          lane_b[k].i = rec_q[row_q];
+          lane_a[k]   = sub_q[iss_row_q][k];
+          lane_b[k].i = rec_q[iss_row_q];
         end
       end
       Back: begin
-        issue = !wait_q && row_q != last_layer;
+        issue = !iss_done_q && row_q != last_layer;
         lane_conj = 1'b1;
         for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = sub_q[term_q][k];
-          lane_b[k] = low_q[term_q][row_q];
+          lane_a[k] = sub_q[iss_col_q][k];
+          lane_b[k] = low_q[iss_col_q][row_q];
         end
       end
       Gain: begin
-        issue = !wait_q;
+        issue = !iss_done_q;
         for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = sub_q[row_q][k];
-          lane_b[k] = hp_q[k][row_q];
+          lane_a[k] = sub_q[iss_row_q][k];
+          lane_b[k] = hp_q[k][iss_row_q];
         end
       end
       MeanMul: begin
-        issue = !wait_q;
+        issue = !iss_done_q;
         for (int k = 0; k < Lanes; k++) begin
           lane_a[k].i = WordW'(mean_sum[k] >> 17);
           lane_a[k].q = WordW'(mean_sum[k][16:0]);
@@ -320,10 +322,12 @@ module ykp_ul_mmse_core
   // sums over lanes
   acc_t lane_sum;
 
+  assign lane_mask_col = (phase_q == Column) ? col_q : 2'd0;
+
   always_comb begin
     lane_sum = '0;
     for (int k = 0; k < Lanes; k++) begin
-      if (phase_q == Gram || 2'(k) < col_q || phase_q == Gain) begin
+      if (phase_q != Column || 2'(k) < lane_mask_col) begin
         lane_sum.i = lane_sum.i + result[k].i;
         lane_sum.q = lane_sum.q + result[k].q;
       end
@@ -364,26 +368,70 @@ module ykp_ul_mmse_core
         if (l >= int'(layers_q)) begin
           expo_weight[l][a] = '0;
         end else begin
-          expo_weight[l][a].i = wi > AccW'(32767) ? 16'sd32767 : (wi < -AccW'(32768) ? -16'sd32768 : 16'(wi));
-          expo_weight[l][a].q = wq > AccW'(32767) ? 16'sd32767 : (wq < -AccW'(32768) ? -16'sd32768 : 16'(wq));
+          expo_weight[l][a].i = wi > AccW'(32767) ? 16'sd32767 :
+              (wi < -AccW'(32768) ? -16'sd32768 : 16'(wi));
+          expo_weight[l][a].q = wq > AccW'(32767) ? 16'sd32767 :
+              (wq < -AccW'(32768) ? -16'sd32768 : 16'(wq));
         end
       end
     end
   end
 
-  // phase sequence
+  // issue position; a phase or row that is entered starts it again
+  logic issue_restart;
+  logic [1:0] restart_row;
+  logic [1:0] restart_col;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
+      iss_done_q <= 1'b1;
+    end else if (issue_restart) begin
+      iss_done_q <= 1'b0;
+      iss_row_q  <= restart_row;
+      iss_col_q  <= restart_col;
+    end else if (issue) begin
+      unique case (phase_q)
+        Gram: begin
+          if (iss_col_q == iss_row_q) begin
+            iss_col_q <= '0;
+            iss_row_q <= iss_row_q + 1'b1;
+            if (iss_row_q == last_layer) iss_done_q <= 1'b1;
+          end else begin
+            iss_col_q <= iss_col_q + 1'b1;
+          end
+        end
+        Column, Scale, Gain: begin
+          iss_row_q <= iss_row_q + 1'b1;
+          if (iss_row_q == last_layer) iss_done_q <= 1'b1;
+        end
+        Forward: begin
+          iss_col_q <= iss_col_q + 1'b1;
+          if (iss_col_q == row_q - 1'b1) iss_done_q <= 1'b1;
+        end
+        Back: begin
+          iss_col_q <= iss_col_q - 1'b1;
+          if (iss_col_q == row_q + 1'b1) iss_done_q <= 1'b1;
+        end
+        default: iss_done_q <= 1'b1;
+      endcase
+    end
+  end
+
+  // phase sequence and write-back of results
+  always_ff @(posedge clk) begin
+    issue_restart <= 1'b0;
+    restart_row   <= '0;
+    restart_col   <= '0;
+    if (!rst_n || flush) begin
       phase_q <= Idle;
-      wait_q  <= 1'b0;
     end else begin
-      if (issue) wait_q <= 1'b1;
       unique case (phase_q)
         Idle: begin
           if (start) begin
             phase_q <= Gram;
-            row_q   <= '0;
-            col_q   <= '0;
+            row_q <= '0;
+            col_q <= '0;
+            issue_restart <= 1'b1;
           end else if (mean_start) begin
             phase_q <= MeanSeed;
           end
@@ -391,7 +439,6 @@ module ykp_ul_mmse_core
 
         Gram:
         if (result_valid) begin
-          wait_q <= 1'b0;
           gram_q[row_q][col_q].i <= GramW'(lane_sum.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
           gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(lane_sum.q);
           if (col_q == row_q) begin
@@ -428,36 +475,34 @@ module ykp_ul_mmse_core
           end
           col_q   <= '0;
           row_q   <= '0;
-          phase_q <= Pivot;
+          phase_q <= Column;
         end
 
-        // pivot of column col_q; column 0 takes it as it is
-        Pivot: begin
+        // pivot and numerators of column col_q; column 0 takes them as they are
+        Column: begin
           if (col_q == '0) begin
-            if (!wait_q) begin
-              logic signed [AccW-1:0] d;
-              d = AccW'(ap_q[0][0].i);
-              dia_q[0] <= d < 1 ? WordW'(1) : (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
-              for (int i = 1; i < MaxLayers; i++) num_q[i][0] <= ap_q[i][0];
-              phase_q <= Seed;
-            end
-          end else if (result_valid) begin
             logic signed [AccW-1:0] d;
-            wait_q <= 1'b0;
-            d = AccW'(ap_q[col_q][col_q].i) - rnd(lane_sum.i, LowFrac);
-            dia_q[col_q] <= d < 1 ? WordW'(1) : (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
-            row_q <= col_q + 1'b1;
-            phase_q <= (col_q == last_layer) ? Seed : Numer;
+            d = AccW'(ap_q[0][0].i);
+            dia_q[0] <= d < 1 ? WordW'(1) : (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
+            for (int i = 1; i < MaxLayers; i++) num_q[i][0] <= ap_q[i][0];
+            phase_q <= Seed;
+          end else if (result_valid) begin
+            if (row_q == col_q) begin
+              logic signed [AccW-1:0] d;
+              d = AccW'(ap_q[col_q][col_q].i) - rnd(lane_sum.i, LowFrac);
+              dia_q[col_q] <= d < 1 ? WordW'(1) :
+                  (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
+            end else begin
+              num_q[row_q][col_q].i <= sat24(
+                  AccW'(ap_q[row_q][col_q].i) - rnd(lane_sum.i, LowFrac)
+              );
+              num_q[row_q][col_q].q <= sat24(
+                  AccW'(ap_q[row_q][col_q].q) - rnd(lane_sum.q, LowFrac)
+              );
+            end
+            if (row_q == last_layer) phase_q <= Seed;
+            else row_q <= row_q + 1'b1;
           end
-        end
-
-        Numer:
-        if (result_valid) begin
-          wait_q <= 1'b0;
-          num_q[row_q][col_q].i <= sat24(AccW'(ap_q[row_q][col_q].i) - rnd(lane_sum.i, LowFrac));
-          num_q[row_q][col_q].q <= sat24(AccW'(ap_q[row_q][col_q].q) - rnd(lane_sum.q, LowFrac));
-          if (row_q == last_layer) phase_q <= Seed;
-          else row_q <= row_q + 1'b1;
         end
 
         Seed: begin
@@ -469,38 +514,43 @@ module ykp_ul_mmse_core
           phase_q <= SeedLoad;
         end
 
-        SeedLoad: begin
+        SeedLoad, MeanLoad: begin
           ry_q <= WordW'(seed_value);
-          phase_q <= NewtonT;
+          phase_q <= (phase_q == MeanLoad) ? MeanT : NewtonT;
+          issue_restart <= 1'b1;
         end
 
         NewtonT, MeanT:
         if (result_valid) begin
-          wait_q <= 1'b0;
           ru_q <= WordW'(AccW'(1 << 23) - rnd(result[0].i, 21));
           phase_q <= (phase_q == MeanT) ? MeanY : NewtonY;
+          issue_restart <= 1'b1;
         end
 
         NewtonY, MeanY:
         if (result_valid) begin
-          wait_q <= 1'b0;
           ry_q <= WordW'(rnd(result[0].i, 22));
           newton_q <= !newton_q;
+          issue_restart <= 1'b1;
           if (phase_q == MeanY) begin
             phase_q <= newton_q ? MeanMul : MeanT;
           end else if (!newton_q) begin
             phase_q <= NewtonT;
           end else begin
             rec_q[col_q] <= WordW'(rnd(result[0].i, 22));
-            phase_q <= (col_q == last_layer) ? Forward : Lower;
             row_q <= '0;
             term_q <= '0;
+            if (col_q == last_layer) begin
+              phase_q <= Forward;
+              issue_restart <= 1'b0;
+            end else begin
+              phase_q <= Lower;
+            end
           end
         end
 
         Lower:
         if (result_valid) begin
-          wait_q <= 1'b0;
           for (int k = 0; k < Lanes - 1; k++) begin
             if (int'(col_q) + k + 1 < MaxLayers) begin
               low_q[2'(int'(col_q)+k+1)][col_q].i <= sat24(
@@ -511,24 +561,29 @@ module ykp_ul_mmse_core
               );
             end
           end
-          col_q   <= col_q + 1'b1;
-          row_q   <= col_q + 1'b1;
-          phase_q <= Pivot;
+          col_q <= col_q + 1'b1;
+          row_q <= col_q + 1'b1;
+          phase_q <= Column;
+          issue_restart <= 1'b1;
+          restart_row <= col_q + 1'b1;
         end
 
+        // row 0 is the conjugate of h'; every later row takes its terms back to back
         Forward: begin
           if (row_q == '0) begin
-            if (!wait_q) begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                sub_q[0][a].i <= hp_q[a][0].i;
-                sub_q[0][a].q <= -hp_q[a][0].q;
-                acc_q[a] <= '0;
-              end
-              if (last_layer == '0) phase_q <= Scale;
-              else row_q <= 2'd1;
+            for (int a = 0; a < NumAntennas; a++) begin
+              sub_q[0][a].i <= hp_q[a][0].i;
+              sub_q[0][a].q <= -hp_q[a][0].q;
+              acc_q[a] <= '0;
+            end
+            issue_restart <= 1'b1;
+            if (last_layer == '0) begin
+              phase_q <= Scale;
+            end else begin
+              row_q  <= 2'd1;
+              term_q <= '0;
             end
           end else if (result_valid) begin
-            wait_q <= 1'b0;
             if (term_q == row_q - 1'b1) begin
               for (int a = 0; a < NumAntennas; a++) begin
                 logic signed [AccW-1:0] sum_i;
@@ -540,6 +595,7 @@ module ykp_ul_mmse_core
                 acc_q[a] <= '0;
               end
               term_q <= '0;
+              issue_restart <= 1'b1;
               if (row_q == last_layer) begin
                 row_q   <= '0;
                 phase_q <= Scale;
@@ -558,13 +614,11 @@ module ykp_ul_mmse_core
 
         Scale: begin
           if (result_valid) begin
-            wait_q <= 1'b0;
             for (int a = 0; a < NumAntennas; a++) begin
               sub_q[row_q][a].i <= sat24(rnd(result[a].i, 22 + int'(z_q) - int'(shift_q[row_q])));
               sub_q[row_q][a].q <= sat24(rnd(result[a].q, 22 + int'(z_q) - int'(shift_q[row_q])));
             end
             if (row_q == last_layer) begin
-              row_q   <= last_layer;
               term_q  <= last_layer;
               phase_q <= Back;
             end else begin
@@ -573,19 +627,19 @@ module ykp_ul_mmse_core
           end
         end
 
-        // rows from the last up, terms from the row below down to the last
+        // rows from the last up, terms from the last row down to the row below
         Back: begin
           if (row_q == last_layer) begin
-            if (!wait_q) begin
-              if (row_q == '0) begin
-                phase_q <= Gain;
-              end else begin
-                row_q  <= row_q - 1'b1;
-                term_q <= last_layer;
-              end
+            if (row_q == '0) begin
+              phase_q <= Gain;
+              issue_restart <= 1'b1;
+            end else begin
+              row_q <= row_q - 1'b1;
+              term_q <= last_layer;
+              issue_restart <= 1'b1;
+              restart_col <= last_layer;
             end
           end else if (result_valid) begin
-            wait_q <= 1'b0;
             if (term_q == row_q + 1'b1) begin
               for (int a = 0; a < NumAntennas; a++) begin
                 logic signed [AccW-1:0] sum_i;
@@ -597,8 +651,13 @@ module ykp_ul_mmse_core
                 acc_q[a] <= '0;
               end
               term_q <= last_layer;
-              if (row_q == '0) phase_q <= Gain;
-              else row_q <= row_q - 1'b1;
+              issue_restart <= 1'b1;
+              if (row_q == '0) begin
+                phase_q <= Gain;
+              end else begin
+                row_q <= row_q - 1'b1;
+                restart_col <= last_layer;
+              end
             end else begin
               for (int a = 0; a < NumAntennas; a++) begin
                 acc_q[a].i <= acc_q[a].i + result[a].i;
@@ -612,7 +671,6 @@ module ykp_ul_mmse_core
         Gain:
         if (result_valid) begin
           logic signed [AccW-1:0] g;
-          wait_q <= 1'b0;
           g = rnd(lane_sum.i, 21 - int'(z_q));
           gain_q[row_q] <= g < 0 ? '0 : (g > AccW'(1 << 22) ? (GainFracW + 1)'(1 << 22) : (GainFracW + 1)'(g));
           if (row_q == last_layer) phase_q <= Expo;
@@ -638,14 +696,8 @@ module ykp_ul_mmse_core
           phase_q <= MeanLoad;
         end
 
-        MeanLoad: begin
-          ry_q <= WordW'(seed_value);
-          phase_q <= MeanT;
-        end
-
         MeanMul:
         if (result_valid) begin
-          wait_q <= 1'b0;
           for (int l = 0; l < MaxLayers; l++) begin
             logic signed [AccW-1:0] full;
             logic signed [AccW-1:0] m;
