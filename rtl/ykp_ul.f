@@ -1,4 +1,5 @@
 ykp_ul_pkg.sv
+ykp_ul_chest_tables_pkg.sv
 ykp_ul_fetch_if.sv
 ykp_ul_desc_if.sv
 ykp_ul_alloc_if.sv
@@ -20,4 +21,7 @@ ykp_ram_2p.sv
 ykp_ram_dp.sv
 ykp_fe_fifo.sv
 ykp_fe_mult.sv
+ykp_ul_item_queue.sv
+ykp_ul_ref_sine.sv
+ykp_ul_ref.sv
 ykp_ul_top.sv
