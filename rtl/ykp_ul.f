@@ -24,4 +24,11 @@ ykp_fe_mult.sv
 ykp_ul_item_queue.sv
 ykp_ul_ref_sine.sv
 ykp_ul_ref.sv
+ykp_ul_chest_front.sv
+ykp_ul_chest_rotate.sv
+ykp_ul_chest_smooth.sv
+ykp_ul_chest_cordic.sv
+ykp_ul_chest_div.sv
+ykp_ul_chest_stats.sv
+ykp_ul_chest.sv
 ykp_ul_top.sv

@@ -1,0 +1,663 @@
+module ykp_ul_chest
+  import ykp_ul_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    ykp_ul_item_if.chest item,
+    ykp_ul_beat_if.dst dmrs,
+    ykp_ul_ref_if.chest refseq,
+    ykp_ul_chan_if.chest chan,
+    ykp_ul_slope_if.chest slope,
+    ykp_ul_est_if.chest est,
+    ykp_ul_ctl_if.chest ctl
+);
+
+  localparam int unsigned PW = 18;
+  localparam int unsigned CorrW = 48;
+  localparam int unsigned ChanDepth = 12;
+  localparam int unsigned ChanCountW = $clog2(ChanDepth + 1);
+  localparam int unsigned SmallDepth = 2;
+  localparam int unsigned SmallCountW = $clog2(SmallDepth + 1);
+
+  typedef struct packed {
+    logic [RbW-1:0] num_rb;
+    logic [LayerCountW-1:0] layers;
+    logic [SpacingW-1:0] spacing;
+    logic [SmoothW-1:0] smooth;
+    logic [MaxLayers-1:0] occ_neg;
+    logic [MaxLayers-1:0][ShiftW-1:0] shift;
+    logic [NoiseW-1:0] noise_floor;
+  } chest_item_t;
+
+  typedef enum logic [2:0] {
+    ChestIdle,
+    ChestRun1,
+    ChestWait1,
+    ChestRun2,
+    ChestWait2,
+    ChestRun3,
+    ChestWait3
+  } state_e;
+
+  // item queue
+  chest_item_t push_item;
+  chest_item_t head_item;
+  logic head_valid;
+  cell_t head_cell;
+  logic queue_pop;
+  logic [NumCells-1:0] queue_busy;
+
+  assign push_item = '{
+          num_rb: item.item.num_rb,
+          layers: item.item.layers,
+          spacing: item.item.spacing,
+          smooth: item.item.smooth,
+          occ_neg: item.item.occ_neg,
+          shift: item.item.shift,
+          noise_floor: item.item.noise_floor
+      };
+
+  ykp_ul_item_queue #(
+      .Width($bits(chest_item_t))
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .abort(ctl.abort),
+      .push(item.fire),
+      .push_cell(item.item.cell_id),
+      .push_data(push_item),
+      .push_ready(item.chest_ready),
+      .pop(queue_pop),
+      .head_valid(head_valid),
+      .head_cell(head_cell),
+      .head_data(head_item),
+      .busy(queue_busy)
+  );
+
+  // item in progress
+  state_e state_q;
+  cell_t cell_q;
+  logic [ScW-1:0] last_k_q;
+  logic [ScW-1:0] groups_q;
+  logic [ScW-1:0] last_group_q;
+  logic [2:0] spacing_q;
+  logic [1:0] centre_q;
+  logic [2:0] shift_q;
+  logic [LayerCountW-1:0] layers_q;
+  logic [SmoothW-1:0] smooth_q;
+  logic [MaxLayers-1:0] occ_q;
+  logic [MaxLayers-1:0][ShiftW-1:0] cyclic_q;
+  logic [NoiseW-1:0] floor_q;
+  logic active;
+  logic kill;
+  logic load;
+  logic clear_q;
+
+  assign active = state_q != ChestIdle;
+  assign kill   = active && ctl.abort[cell_q];
+
+  function automatic logic [ScW-1:0] group_count(input logic [RbW-1:0] num_rb,
+                                                 input logic [2:0] spacing);
+    logic [ScW-1:0] rb;
+    rb = ScW'(num_rb);
+    unique case (spacing)
+      3'd2: return (rb <<< 2) + (rb <<< 1);
+      3'd3: return rb <<< 2;
+      3'd4: return rb + (rb <<< 1);
+      3'd6: return rb <<< 1;
+      default: return (rb <<< 3) + (rb <<< 2);
+    endcase
+  endfunction
+
+  function automatic logic [2:0] spacing_shift(input logic [2:0] spacing);
+    unique case (spacing)
+      3'd2: return 3'd2;
+      3'd3: return 3'd3;
+      3'd4: return 3'd4;
+      3'd6: return 3'd5;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      cell_q <= head_cell;
+      last_k_q <= subcarriers(head_item.num_rb) - 1'b1;
+      groups_q <= group_count(head_item.num_rb, head_item.spacing);
+      last_group_q <= group_count(head_item.num_rb, head_item.spacing) - 1'b1;
+      spacing_q <= head_item.spacing;
+      centre_q <= 2'((head_item.spacing - 3'd1) >> 1);
+      shift_q <= spacing_shift(head_item.spacing);
+      layers_q <= head_item.layers;
+      smooth_q <= head_item.smooth;
+      occ_q <= head_item.occ_neg;
+      cyclic_q <= head_item.shift;
+      floor_q <= head_item.noise_floor;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clear_q <= 1'b0;
+    else clear_q <= load;
+  end
+
+  // input join
+  logic dmrs_drop;
+  logic ref_drop;
+  logic running;
+  logic credit;
+  logic accept;
+  logic [ScW-1:0] k_q;
+  logic [2:0] kmod_q;
+  logic pass_end;
+  logic [1:0] pass_now;
+
+  assign dmrs_drop = dmrs.valid && ctl.abort[dmrs.cell_id];
+  assign ref_drop = refseq.valid && ctl.abort[refseq.cell_id];
+  assign running = (state_q == ChestRun1) || (state_q == ChestRun2) || (state_q == ChestRun3);
+  assign accept = running && !kill && credit && dmrs.valid && refseq.valid && !dmrs_drop &&
+      !ref_drop;
+  assign dmrs.ready = accept || dmrs_drop;
+  assign refseq.ready = accept || ref_drop;
+  assign pass_end = accept && (k_q == last_k_q);
+  assign pass_now = (state_q == ChestRun1) ? 2'd1 : (state_q == ChestRun2) ? 2'd2 : 2'd3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) begin
+      k_q <= '0;
+      kmod_q <= '0;
+    end else if (accept) begin
+      if (pass_end) begin
+        k_q <= '0;
+        kmod_q <= '0;
+      end else begin
+        k_q <= k_q + 1'b1;
+        kmod_q <= (kmod_q == spacing_q - 3'd1) ? '0 : kmod_q + 1'b1;
+      end
+    end
+  end
+
+  // front end: least squares, shifts and despreading
+  logic front_valid;
+  logic [1:0] front_pass;
+  logic [ScW-1:0] front_group;
+  logic [LayerW-1:0] front_layer;
+  logic front_last;
+  logic signed [NumAntennas-1:0][1:0][PW-1:0] front_value;
+  logic front_busy;
+
+  ykp_ul_chest_front #(
+      .PW(PW)
+  ) u_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .spacing(spacing_q),
+      .centre(centre_q),
+      .shift(shift_q),
+      .last_k(last_k_q),
+      .last_group(last_group_q),
+      .layers(layers_q),
+      .cyclic_shift(cyclic_q),
+      .occ_neg(occ_q),
+      .in_valid(accept),
+      .in_pass(pass_now),
+      .in_data(dmrs.data),
+      .in_ref(refseq.value),
+      .out_valid(front_valid),
+      .out_pass(front_pass),
+      .out_group(front_group),
+      .out_layer(front_layer),
+      .out_last(front_last),
+      .out_value(front_value),
+      .busy(front_busy)
+  );
+
+  // slope removal and the pass 1 correlation
+  logic signed [MaxLayers-1:0][AngleW-1:0] theta_q;
+  logic rotate_valid;
+  logic [ScW-1:0] rotate_group;
+  logic [LayerW-1:0] rotate_layer;
+  logic rotate_last;
+  logic signed [NumAntennas-1:0][1:0][PW-1:0] rotate_value;
+  logic signed [MaxLayers-1:0][1:0][CorrW-1:0] corr;
+  logic corr_done;
+  logic rotate_busy;
+
+  ykp_ul_chest_rotate #(
+      .PW(PW),
+      .CorrW(CorrW)
+  ) u_rotate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .clear(clear_q),
+      .layers(layers_q),
+      .theta(theta_q),
+      .in_valid(front_valid),
+      .in_pass(front_pass),
+      .in_group(front_group),
+      .in_layer(front_layer),
+      .in_last(front_last),
+      .in_value(front_value),
+      .out_valid(rotate_valid),
+      .out_group(rotate_group),
+      .out_layer(rotate_layer),
+      .out_last(rotate_last),
+      .out_value(rotate_value),
+      .corr(corr),
+      .corr_done(corr_done),
+      .busy(rotate_busy)
+  );
+
+  // slope angle
+  logic cordic_start;
+  logic cordic_done;
+  logic signed [MaxLayers-1:0][AngleW-1:0] step;
+  logic cordic_busy;
+
+  assign cordic_start = corr_done && (state_q == ChestWait1);
+
+  ykp_ul_chest_cordic #(
+      .CorrW(CorrW)
+  ) u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .start(cordic_start),
+      .spacing(spacing_q),
+      .layers(layers_q),
+      .corr(corr),
+      .done(cordic_done),
+      .step(step),
+      .busy(cordic_busy)
+  );
+
+  // smoothing
+  logic smooth_valid;
+  logic [ScW-1:0] smooth_group;
+  logic [LayerW-1:0] smooth_layer;
+  logic [3:0] smooth_count;
+  logic [1:0] smooth_neighbours;
+  logic smooth_last;
+  logic signed [NumAntennas-1:0][1:0][PW-1:0] smooth_value;
+  logic signed [NumAntennas-1:0][1:0][PW-1:0] centre_value;
+  logic smooth_busy;
+  logic final_pass;
+
+  assign final_pass = (state_q == ChestRun3) || (state_q == ChestWait3);
+
+  ykp_ul_chest_smooth #(
+      .PW(PW)
+  ) u_smooth (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .layers(layers_q),
+      .smooth(smooth_q),
+      .last_group(last_group_q),
+      .wide((spacing_q == 3'd3) || (spacing_q == 3'd6)),
+      .final_pass(final_pass),
+      .in_valid(rotate_valid),
+      .in_group(rotate_group),
+      .in_layer(rotate_layer),
+      .in_last(rotate_last),
+      .in_value(rotate_value),
+      .out_valid(smooth_valid),
+      .out_group(smooth_group),
+      .out_layer(smooth_layer),
+      .out_count(smooth_count),
+      .out_neighbours(smooth_neighbours),
+      .out_last(smooth_last),
+      .out_smooth(smooth_value),
+      .out_centre(centre_value),
+      .busy(smooth_busy)
+  );
+
+  // noise and power
+  logic stats_done;
+  logic [NoiseW-1:0] noise;
+  logic [MaxLayers-1:0][PowerW-1:0] power;
+  logic signed [ScaleW-1:0] scale;
+  logic [SigmaW-1:0] sigma;
+  logic stats_busy;
+
+  ykp_ul_chest_stats #(
+      .PW(PW)
+  ) u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill(kill),
+      .clear(clear_q),
+      .spacing(spacing_q),
+      .layers(layers_q),
+      .groups(groups_q),
+      .noise_floor(floor_q),
+      .in_valid(smooth_valid && !final_pass),
+      .in_layer(smooth_layer),
+      .in_count(smooth_count),
+      .in_neighbours(smooth_neighbours),
+      .in_last(smooth_last),
+      .in_smooth(smooth_value),
+      .in_centre(centre_value),
+      .done(stats_done),
+      .noise(noise),
+      .power(power),
+      .scale(scale),
+      .sigma(sigma),
+      .busy(stats_busy)
+  );
+
+  // slope results
+  logic slope_ready_q;
+  logic signed [MaxLayers-1:0][AngleW-1:0] step_q;
+  logic signed [MaxLayers-1:0][AngleW-1:0] start_q;
+  logic signed [MaxLayers-1:0][OffsetW-1:0] offset_q;
+
+  function automatic logic signed [AngleW-1:0] times_spacing(input logic signed [AngleW-1:0] value,
+                                                             input logic [2:0] factor);
+    unique case (factor)
+      3'd2: return value <<< 1;
+      3'd3: return value + (value <<< 1);
+      3'd4: return value <<< 2;
+      3'd6: return (value <<< 1) + (value <<< 2);
+      default: return value;
+    endcase
+  endfunction
+
+  function automatic logic signed [OffsetW-1:0] to_offset(input logic signed [AngleW-1:0] value);
+    logic signed [AngleW:0] rounded;
+    rounded = -(((AngleW + 1)'(value) + (AngleW + 1)'(128)) >>> 8);
+    if (rounded > (AngleW + 1)'(32767)) return OffsetW'(32767);
+    return OffsetW'(rounded);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (cordic_done) begin
+      for (int l = 0; l < MaxLayers; l++) begin
+        step_q[l]   <= step[l];
+        theta_q[l]  <= times_spacing(step[l], spacing_q);
+        start_q[l]  <= (centre_q == 2'd2) ? -(step[l] <<< 1) : (centre_q == 2'd1) ? -step[l] : '0;
+        offset_q[l] <= (LayerCountW'(l) < layers_q) ? to_offset(step[l]) : '0;
+      end
+    end
+  end
+
+  // outputs: slope, est and chan fifos
+  typedef struct packed {
+    cell_t cell_id;
+    logic signed [MaxLayers-1:0][AngleW-1:0] start;
+    logic signed [MaxLayers-1:0][AngleW-1:0] step;
+  } slope_entry_t;
+
+  typedef struct packed {
+    cell_t cell_id;
+    est_t  est;
+  } est_entry_t;
+
+  typedef struct packed {
+    cell_t cell_id;
+    chan_t [NumAntennas-1:0][MaxLayers-1:0] chan;
+    logic [SigmaW-1:0] sigma;
+    logic signed [ScaleW-1:0] scale;
+    logic first;
+    logic last;
+  } chan_entry_t;
+
+  slope_entry_t slope_push_entry;
+  slope_entry_t slope_head;
+  est_entry_t est_push_entry;
+  est_entry_t est_head;
+  chan_entry_t chan_push_entry;
+  chan_entry_t chan_head;
+  logic slope_push;
+  logic slope_pop;
+  logic slope_empty;
+  logic slope_full;
+  logic est_push;
+  logic est_pop;
+  logic est_empty;
+  logic est_full;
+  logic chan_push;
+  logic chan_pop;
+  logic chan_empty;
+  logic unused_chan_full;
+  logic [NumCells-1:0][SmallCountW-1:0] slope_cells_q;
+  logic [NumCells-1:0][SmallCountW-1:0] est_cells_q;
+  logic [NumCells-1:0][ChanCountW-1:0] chan_cells_q;
+  logic [ChanCountW-1:0] chan_count_q;
+
+  assign slope_push = slope_ready_q && (state_q == ChestWait1) && !slope_full && !kill;
+  assign slope_push_entry = '{cell_id: cell_q, start: start_q, step: step_q};
+
+  ykp_fe_fifo #(
+      .Width($bits(slope_entry_t)),
+      .Depth(SmallDepth)
+  ) u_slope_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .push(slope_push),
+      .push_data(slope_push_entry),
+      .pop(slope_pop),
+      .pop_data(slope_head),
+      .empty(slope_empty),
+      .full(slope_full)
+  );
+
+  assign slope.valid = !slope_empty && !ctl.abort[slope_head.cell_id];
+  assign slope.start = slope_head.start;
+  assign slope.step = slope_head.step;
+  assign slope.cell_id = slope_head.cell_id;
+  assign slope_pop = (slope.valid && slope.ready) ||
+      (!slope_empty && ctl.abort[slope_head.cell_id]);
+
+  // noise and powers wait in the stats module until the est fifo has room
+  logic est_ready_q;
+  logic signed [ScaleW-1:0] scale_q;
+  logic [SigmaW-1:0] sigma_q;
+  est_t est_value_q;
+
+  always_ff @(posedge clk) begin
+    if (stats_done) begin
+      est_value_q.noise <= noise;
+      est_value_q.power <= power;
+      est_value_q.offset <= offset_q;
+      scale_q <= scale;
+      sigma_q <= sigma;
+    end
+  end
+
+  assign est_push = est_ready_q && (state_q == ChestWait2) && !est_full && !kill;
+  assign est_push_entry = '{cell_id: cell_q, est: est_value_q};
+
+  ykp_fe_fifo #(
+      .Width($bits(est_entry_t)),
+      .Depth(SmallDepth)
+  ) u_est_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .push(est_push),
+      .push_data(est_push_entry),
+      .pop(est_pop),
+      .pop_data(est_head),
+      .empty(est_empty),
+      .full(est_full)
+  );
+
+  assign est.valid = !est_empty && !ctl.abort[est_head.cell_id];
+  assign est.est = est_head.est;
+  assign est.cell_id = est_head.cell_id;
+  assign est_pop = (est.valid && est.ready) || (!est_empty && ctl.abort[est_head.cell_id]);
+
+  // channel of a group, one layer per beat of the smoothing output
+  function automatic logic signed [ChanW-1:0] to_chan(input logic signed [PW-1:0] value,
+                                                      input logic signed [ScaleW-1:0] scale_value);
+    logic signed [ScaleW:0] shift;
+    logic signed [ PW+16:0] wide;
+    shift = (ScaleW + 1)'(scale_value) + (ScaleW + 1)'(1);
+    if (shift > 0) begin
+      wide = ((PW + 17)'(value) + ((PW + 17)'(1) <<< (shift - 1))) >>> shift;
+    end else begin
+      wide = (PW + 17)'(value) <<< (-shift);
+    end
+    if (wide > (PW + 17)'(32767)) return ChanW'(32767);
+    if (wide < -(PW + 17)'(32768)) return -ChanW'(32768);
+    return ChanW'(wide);
+  endfunction
+
+  chan_t [NumAntennas-1:0][MaxLayers-1:0] chan_buffer_q;
+  chan_t [NumAntennas-1:0][MaxLayers-1:0] chan_now;
+  logic chan_layer_valid;
+
+  assign chan_layer_valid = smooth_valid && final_pass;
+
+  always_comb begin
+    chan_now = chan_buffer_q;
+    for (int a = 0; a < NumAntennas; a++) begin
+      chan_now[a][smooth_layer].i = to_chan(smooth_value[a][0], scale_q);
+      chan_now[a][smooth_layer].q = to_chan(smooth_value[a][1], scale_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_q) chan_buffer_q <= '0;
+    else if (chan_layer_valid) chan_buffer_q <= chan_now;
+  end
+
+  assign chan_push = chan_layer_valid && (smooth_layer == LayerW'(layers_q - 1'b1)) && !kill;
+  assign chan_push_entry = '{
+          cell_id: cell_q,
+          chan: chan_now,
+          sigma: sigma_q,
+          scale: scale_q,
+          first: smooth_group == '0,
+          last: smooth_group == last_group_q
+      };
+
+  ykp_fe_fifo #(
+      .Width($bits(chan_entry_t)),
+      .Depth(ChanDepth)
+  ) u_chan_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .push(chan_push),
+      .push_data(chan_push_entry),
+      .pop(chan_pop),
+      .pop_data(chan_head),
+      .empty(chan_empty),
+      .full(unused_chan_full)
+  );
+
+  assign chan.valid = !chan_empty && !ctl.abort[chan_head.cell_id];
+  assign chan.chan = chan_head.chan;
+  assign chan.sigma = chan_head.sigma;
+  assign chan.scale = chan_head.scale;
+  assign chan.first = chan_head.first;
+  assign chan.last = chan_head.last;
+  assign chan.cell_id = chan_head.cell_id;
+  assign chan_pop = (chan.valid && chan.ready) || (!chan_empty && ctl.abort[chan_head.cell_id]);
+
+  // pass 3 takes the first beat of a group only if the chan fifo has room for every group begun
+  logic [ScW-1:0] begun_q;
+  logic [ScW-1:0] pushed_q;
+  logic [  ScW:0] reserved;
+
+  assign reserved = (ScW + 1)'(chan_count_q) + (ScW + 1)'(begun_q - pushed_q);
+  assign credit   = (state_q != ChestRun3) || (kmod_q != '0) || (reserved < (ScW + 1)'(ChanDepth));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) begin
+      begun_q  <= '0;
+      pushed_q <= '0;
+    end else begin
+      if (accept && state_q == ChestRun3 && kmod_q == '0) begun_q <= begun_q + 1'b1;
+      if (chan_push) pushed_q <= pushed_q + 1'b1;
+    end
+  end
+
+  // sequence of passes
+  logic last_chan_q;
+  logic pipeline_busy;
+
+  assign pipeline_busy = front_busy || rotate_busy || smooth_busy || stats_busy || cordic_busy;
+  assign load = head_valid && ((state_q == ChestIdle) || kill ||
+      ((state_q == ChestWait3) && last_chan_q && !pipeline_busy));
+  assign queue_pop = load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= ChestIdle;
+      slope_ready_q <= 1'b0;
+      est_ready_q <= 1'b0;
+      last_chan_q <= 1'b0;
+    end else if (load) begin
+      state_q <= ChestRun1;
+      slope_ready_q <= 1'b0;
+      est_ready_q <= 1'b0;
+      last_chan_q <= 1'b0;
+    end else if (kill) begin
+      state_q <= ChestIdle;
+    end else begin
+      if (cordic_done) slope_ready_q <= 1'b1;
+      if (stats_done) est_ready_q <= 1'b1;
+      if (chan_push && chan_push_entry.last) last_chan_q <= 1'b1;
+      unique case (state_q)
+        ChestRun1: if (pass_end) state_q <= ChestWait1;
+        ChestWait1: if (slope_push) state_q <= ChestRun2;
+        ChestRun2: if (pass_end) state_q <= ChestWait2;
+        ChestWait2: if (est_push) state_q <= ChestRun3;
+        ChestRun3: if (pass_end) state_q <= ChestWait3;
+        ChestWait3: if (last_chan_q && !pipeline_busy) state_q <= ChestIdle;
+        default: ;
+      endcase
+    end
+  end
+
+  // fifo occupancy per cell
+  function automatic logic [ChanCountW-1:0] count_step(input logic [ChanCountW-1:0] count,
+                                                       input logic up, input logic down);
+    return count + ChanCountW'(up) - ChanCountW'(down);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slope_cells_q <= '0;
+      est_cells_q   <= '0;
+      chan_cells_q  <= '0;
+      chan_count_q  <= '0;
+    end else begin
+      chan_count_q <= count_step(chan_count_q, chan_push, chan_pop);
+      for (int c = 0; c < NumCells; c++) begin
+        slope_cells_q[c] <= SmallCountW'(count_step(
+            ChanCountW'(slope_cells_q[c]),
+            slope_push && cell_q == cell_t'(c),
+            slope_pop && slope_head.cell_id == cell_t'(c)
+        ));
+        est_cells_q[c] <= SmallCountW'(count_step(
+            ChanCountW'(est_cells_q[c]),
+            est_push && cell_q == cell_t'(c),
+            est_pop && est_head.cell_id == cell_t'(c)
+        ));
+        chan_cells_q[c] <= count_step(
+            chan_cells_q[c],
+            chan_push && cell_q == cell_t'(c),
+            chan_pop && chan_head.cell_id == cell_t'(c)
+        );
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCells; c++) begin
+      ctl.chest_busy[c] = queue_busy[c] || (active && cell_q == cell_t'(c)) ||
+          (slope_cells_q[c] != '0) || (est_cells_q[c] != '0) || (chan_cells_q[c] != '0);
+    end
+  end
+
+  logic unused_dmrs;
+  assign unused_dmrs = ^{dmrs.pass, dmrs.last, refseq.last, dmrs.cell_id, refseq.cell_id};
+
+endmodule

@@ -1,0 +1,277 @@
+module ykp_ul_chest_stats
+  import ykp_ul_pkg::*;
+  import ykp_ul_chest_tables_pkg::*;
+#(
+    parameter int unsigned PW = 18
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic kill,
+    input logic clear,
+
+    input logic [2:0] spacing,
+    input logic [LayerCountW-1:0] layers,
+    input logic [ScW-1:0] groups,
+    input logic [NoiseW-1:0] noise_floor,
+
+    input logic in_valid,
+    input logic [LayerW-1:0] in_layer,
+    input logic [3:0] in_count,
+    input logic [1:0] in_neighbours,
+    input logic in_last,
+    input logic signed [NumAntennas-1:0][1:0][PW-1:0] in_smooth,
+    input logic signed [NumAntennas-1:0][1:0][PW-1:0] in_centre,
+
+    output logic done,
+    output logic [NoiseW-1:0] noise,
+    output logic [MaxLayers-1:0][PowerW-1:0] power,
+    output logic signed [ScaleW-1:0] scale,
+    output logic [SigmaW-1:0] sigma,
+    output logic busy
+);
+
+  localparam int unsigned EW = PW + 1;
+  localparam int unsigned NoiseSumW = 56;
+  localparam int unsigned PowerSumW = 48;
+  localparam int unsigned WeightSumW = 28;
+  localparam int unsigned QuotW = 40;
+  localparam int unsigned NoiseNumW = NoiseSumW + 20;
+  localparam int unsigned NoiseDenW = WeightSumW + 3;
+  localparam int unsigned PowerNumW = PowerSumW + 10;
+  localparam int unsigned PowerDenW = 18;
+
+  // residual and smoothed squares
+  logic signed [NumAntennas-1:0][1:0][  EW-1:0] residual;
+  logic signed [NumAntennas-1:0][1:0][2*EW-1:0] residual_square;
+  logic signed [NumAntennas-1:0][1:0][2*PW-1:0] smooth_square;
+
+  always_comb begin
+    for (int a = 0; a < NumAntennas; a++) begin
+      for (int c = 0; c < 2; c++)
+      residual[a][c] = EW'($signed(in_centre[a][c])) - EW'($signed(in_smooth[a][c]));
+    end
+  end
+
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_square
+    for (genvar c = 0; c < 2; c++) begin : g_part
+      ykp_fe_mult #(
+          .AW(EW),
+          .BW(EW),
+          .Stages(3)
+      ) u_residual (
+          .clk(clk),
+          .a(residual[a][c]),
+          .b(residual[a][c]),
+          .product(residual_square[a][c])
+      );
+      ykp_fe_mult #(
+          .AW(PW),
+          .BW(PW),
+          .Stages(3)
+      ) u_smooth (
+          .clk(clk),
+          .a(in_smooth[a][c]),
+          .b(in_smooth[a][c]),
+          .product(smooth_square[a][c])
+      );
+    end
+  end
+
+  localparam int unsigned Stages = 3;
+  logic [Stages-1:0] valid_q;
+  logic [Stages-1:0] last_q;
+  logic [Stages-1:0][LayerW-1:0] layer_q;
+  logic [16:0] weight_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      valid_q <= '0;
+      last_q  <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid};
+      last_q  <= {last_q[Stages-2:0], in_valid && in_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    layer_q <= {layer_q[Stages-2:0], in_layer};
+  end
+
+  // accumulation
+  logic [NoiseSumW-1:0] noise_sum_q;
+  logic [MaxLayers-1:0][PowerSumW-1:0] power_sum_q;
+  logic [WeightSumW-1:0] weight_sum_q;
+  logic [2*EW+2:0] residual_total;
+  logic [2*PW+2:0] smooth_total;
+
+  always_comb begin
+    residual_total = '0;
+    smooth_total   = '0;
+    for (int a = 0; a < NumAntennas; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        residual_total = residual_total + (2 * EW + 3)'($unsigned(residual_square[a][c]));
+        smooth_total   = smooth_total + (2 * PW + 3)'($unsigned(smooth_square[a][c]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    weight_q <= noise_weight(spacing, in_count, in_neighbours);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || kill) begin
+      noise_sum_q  <= '0;
+      power_sum_q  <= '0;
+      weight_sum_q <= '0;
+    end else begin
+      if (valid_q[0] && layer_q[0] == '0) weight_sum_q <= weight_sum_q + WeightSumW'(weight_q);
+      if (valid_q[2]) begin
+        noise_sum_q <= noise_sum_q + NoiseSumW'(residual_total);
+        power_sum_q[layer_q[2]] <= power_sum_q[layer_q[2]] + PowerSumW'(smooth_total);
+      end
+    end
+  end
+
+  // divisions
+  logic divide_q;
+  logic [4:0] div_done;
+  logic [QuotW-1:0] noise_quot;
+  logic [MaxLayers-1:0][QuotW-1:0] power_quot;
+  logic [NoiseDenW-1:0] noise_den;
+  logic [PowerDenW-1:0] power_den;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) divide_q <= 1'b0;
+    else divide_q <= last_q[2];
+  end
+
+  always_comb begin
+    noise_den = '0;
+    for (int l = 1; l <= MaxLayers; l++) begin
+      if (layers == LayerCountW'(l)) noise_den = NoiseDenW'(weight_sum_q) * NoiseDenW'(l);
+    end
+    power_den = ((spacing == 3'd3) || (spacing == 3'd6)) ?
+        PowerDenW'(groups) * PowerDenW'(81) : PowerDenW'(groups) << 6;
+  end
+
+  ykp_ul_chest_div #(
+      .NumW (NoiseNumW),
+      .DenW (NoiseDenW),
+      .QuotW(QuotW)
+  ) u_noise_div (
+      .clk(clk),
+      .rst_n(rst_n && !kill),
+      .start(divide_q),
+      .numerator({noise_sum_q, 20'd0}),
+      .denominator(noise_den),
+      .done(div_done[4]),
+      .quotient(noise_quot)
+  );
+
+  for (genvar l = 0; l < MaxLayers; l++) begin : g_power_div
+    ykp_ul_chest_div #(
+        .NumW (PowerNumW),
+        .DenW (PowerDenW),
+        .QuotW(QuotW)
+    ) u_power_div (
+        .clk(clk),
+        .rst_n(rst_n && !kill),
+        .start(divide_q),
+        .numerator({power_sum_q[l], 10'd0}),
+        .denominator(power_den),
+        .done(div_done[l]),
+        .quotient(power_quot[l])
+    );
+  end
+
+  // the dividers start together; a saturated one finishes early, so each result is held
+  logic [4:0] have_q;
+  logic [QuotW-1:0] noise_hold_q;
+  logic [MaxLayers-1:0][QuotW-1:0] power_hold_q;
+  logic finish_q;
+  logic busy_div_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill || divide_q) begin
+      have_q <= '0;
+    end else begin
+      have_q <= have_q | div_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (div_done[4]) noise_hold_q <= noise_quot;
+    for (int l = 0; l < MaxLayers; l++) begin
+      if (div_done[l]) power_hold_q[l] <= (LayerCountW'(l) < layers) ? power_quot[l] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) finish_q <= 1'b0;
+    else finish_q <= (have_q == '1) && !finish_q && !done && busy_div_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) busy_div_q <= 1'b0;
+    else if (divide_q) busy_div_q <= 1'b1;
+    else if (finish_q) busy_div_q <= 1'b0;
+  end
+
+  // floor, scale and sigma
+  logic [QuotW-1:0] floored;
+  logic [QuotW-1:0] strongest;
+  logic [5:0] length;
+  logic signed [ScaleW-1:0] scale_now;
+  logic signed [ScaleW:0] exponent;
+
+  always_comb begin
+    floored   = (noise_hold_q > QuotW'(noise_floor)) ? noise_hold_q : QuotW'(noise_floor);
+    strongest = '0;
+    for (int l = 0; l < MaxLayers; l++) begin
+      if (power_hold_q[l] > strongest) strongest = power_hold_q[l];
+    end
+    length = '0;
+    for (int b = 0; b < QuotW; b++) begin
+      if (strongest[b]) length = 6'(b + 1);
+    end
+    scale_now = ScaleW'(($signed({1'b0, length}) - 7'sd31) >>> 1);
+    exponent  = (ScaleW + 1)'(8) + (ScaleW + 1)'(scale_now <<< 1);
+  end
+
+  function automatic logic [SigmaW-1:0] to_sigma(input logic [QuotW-1:0] value,
+                                                 input logic signed [ScaleW:0] shift);
+    logic [QuotW+24:0] wide;
+    logic [QuotW:0] rounded;
+    if (shift > 0) begin
+      rounded = ({1'b0, value} + ((QuotW + 1)'(1) << (shift - 1))) >> shift;
+      if (rounded > (QuotW + 1)'({SigmaW{1'b1}})) return '1;
+      return SigmaW'(rounded);
+    end
+    wide = (QuotW + 25)'(value) << (-shift);
+    if (wide > (QuotW + 25)'({SigmaW{1'b1}})) return '1;
+    return SigmaW'(wide);
+  endfunction
+
+  function automatic logic [NoiseW-1:0] clamp32(input logic [QuotW-1:0] value);
+    if (value > QuotW'({NoiseW{1'b1}})) return '1;
+    return NoiseW'(value);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) done <= 1'b0;
+    else done <= finish_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_q) begin
+      noise <= clamp32(floored);
+      for (int l = 0; l < MaxLayers; l++) power[l] <= clamp32(power_hold_q[l]);
+      scale <= scale_now;
+      sigma <= to_sigma(floored, exponent);
+    end
+  end
+
+  assign busy = (valid_q != '0) || divide_q || busy_div_q || finish_q || done;
+
+endmodule
