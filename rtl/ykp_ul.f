@@ -1,4 +1,5 @@
 ykp_ul_pkg.sv
+ykp_ul_chest_tables_pkg.sv
 ykp_ul_fetch_if.sv
 ykp_ul_desc_if.sv
 ykp_ul_alloc_if.sv
@@ -41,4 +42,14 @@ ykp_ul_eq.sv
 ykp_ul_mmse_seed.sv
 ykp_ul_mmse_core.sv
 ykp_ul_mmse.sv
+ykp_ul_item_queue.sv
+ykp_ul_ref_sine.sv
+ykp_ul_ref.sv
+ykp_ul_chest_front.sv
+ykp_ul_chest_rotate.sv
+ykp_ul_chest_smooth.sv
+ykp_ul_chest_cordic.sv
+ykp_ul_chest_div.sv
+ykp_ul_chest_stats.sv
+ykp_ul_chest.sv
 ykp_ul_top.sv
