@@ -1,8 +1,7 @@
 interface ykp_ul_alloc_if;
   import ykp_ul_pkg::*;
 
-  // allocation lookup; rsp follows req by a fixed AllocLatency cycles
-  localparam int unsigned AllocLatency = 2;
+  // allocation lookup; rsp follows req by exactly two cycles
 
   logic req_valid;
   cell_t req_cell;

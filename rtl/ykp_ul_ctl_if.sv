@@ -2,7 +2,10 @@ interface ykp_ul_ctl_if;
   import ykp_ul_pkg::*;
 
   // per-cell abort, held from the abort write until the abort completes
+  // verilator lint_off SYMRSVDWORD
+  // the name only matches a C library function, which the generated model prefixes
   logic [NumCells-1:0] abort;
+  // verilator lint_on SYMRSVDWORD
 
   // work of a cell held by each unit; the abort completes when all are low
   logic [NumCells-1:0] sched_busy;

@@ -8,10 +8,7 @@ package ykp_ul_pkg;
   localparam int unsigned NumDescSlots = 2;
   localparam int unsigned MaxRb = 100;
   localparam int unsigned RbSubcarriers = 12;
-  localparam int unsigned MaxSubcarriers = MaxRb * RbSubcarriers;
   localparam int unsigned ChunkSubcarriers = 48;
-  localparam int unsigned MaxChunks = (MaxSubcarriers + ChunkSubcarriers - 1) / ChunkSubcarriers;
-  localparam int unsigned MaxDataSymbols = 6;
   localparam int unsigned PhaseListLen = 24;
   localparam int unsigned ReturnBeats = 256;
 
@@ -34,7 +31,6 @@ package ykp_ul_pkg;
   // number formats
   localparam int unsigned SampleW = 16;
   localparam int unsigned CplxW = 2 * SampleW;
-  localparam int unsigned BeatW = NumAntennas * CplxW;
   localparam int unsigned RefW = 16;
   localparam int unsigned ChanW = 16;
   localparam int unsigned SigmaW = 24;
@@ -63,12 +59,8 @@ package ykp_ul_pkg;
   localparam logic [AxiIdW-1:0] ReadIdHost = 1'b1;
 
   // descriptor, allocation and record layout
-  localparam int unsigned DescBytes = 16;
-  localparam int unsigned AllocBytes = 64;
   localparam int unsigned AllocBeats = 4;
-  localparam int unsigned RecordBytes = 64;
   localparam int unsigned RecordBeats = 4;
-  localparam int unsigned MaxFetchBeats = MaxAllocs * AllocBeats;
   localparam int unsigned FetchBeatsW = 7;
   localparam int unsigned RingIdxW = 16;
   localparam int unsigned RingLog2W = 4;

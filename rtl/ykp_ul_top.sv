@@ -57,19 +57,19 @@ module ykp_ul_top (
   ykp_ul_fetch_if fetch ();
   ykp_ul_desc_if desc ();
   ykp_ul_alloc_if alloc ();
-  ykp_ul_item_if item ();
-  ykp_ul_note_if note ();
+  ykp_ul_item_if issue ();
+  ykp_ul_note_if bypass ();
   ykp_ul_ctl_if ctl ();
   ykp_ul_evt_if evt ();
-  ykp_ul_beat_if dmrs ();
-  ykp_ul_beat_if data ();
+  ykp_ul_beat_if grid_dmrs ();
+  ykp_ul_beat_if grid_data ();
   ykp_ul_rdstat_if rdstat ();
   ykp_ul_ref_if refseq ();
-  ykp_ul_chan_if chan ();
-  ykp_ul_weight_if weight ();
+  ykp_ul_chan_if channel ();
+  ykp_ul_weight_if weights ();
   ykp_ul_slope_if slope ();
-  ykp_ul_est_if est ();
-  ykp_ul_gain_if gain ();
+  ykp_ul_est_if figures ();
+  ykp_ul_gain_if gains ();
   ykp_ul_out_if out ();
 
   // host and queues
@@ -100,8 +100,8 @@ module ykp_ul_top (
       .rst_n(rst_n),
       .desc (desc.sched),
       .alloc(alloc.sched),
-      .item (item.sched),
-      .note (note.sched),
+      .item (issue.sched),
+      .note (bypass.sched),
       .ctl  (ctl.sched)
   );
 
@@ -127,9 +127,9 @@ module ykp_ul_top (
       .rvalid(m_axi_rvalid),
       .rready(m_axi_rready),
       .fetch(fetch.rd),
-      .item(item.rd),
-      .dmrs(dmrs.src),
-      .data(data.src),
+      .item(issue.rd),
+      .dmrs(grid_dmrs.src),
+      .data(grid_data.src),
       .rdstat(rdstat.rd),
       .ctl(ctl.rd)
   );
@@ -138,7 +138,7 @@ module ykp_ul_top (
   ykp_ul_ref u_ref (
       .clk(clk),
       .rst_n(rst_n),
-      .item(item.refgen),
+      .item(issue.refgen),
       .refseq(refseq.refgen),
       .ctl(ctl.refgen)
   );
@@ -147,12 +147,12 @@ module ykp_ul_top (
   ykp_ul_chest u_chest (
       .clk(clk),
       .rst_n(rst_n),
-      .item(item.chest),
-      .dmrs(dmrs.dst),
+      .item(issue.chest),
+      .dmrs(grid_dmrs.dst),
       .refseq(refseq.chest),
-      .chan(chan.chest),
+      .chan(channel.chest),
       .slope(slope.chest),
-      .est(est.chest),
+      .est(figures.chest),
       .ctl(ctl.chest)
   );
 
@@ -160,10 +160,10 @@ module ykp_ul_top (
   ykp_ul_mmse u_mmse (
       .clk(clk),
       .rst_n(rst_n),
-      .item(item.mmse),
-      .chan(chan.mmse),
-      .weight(weight.mmse),
-      .gain(gain.mmse),
+      .item(issue.mmse),
+      .chan(channel.mmse),
+      .weight(weights.mmse),
+      .gain(gains.mmse),
       .ctl(ctl.mmse)
   );
 
@@ -171,9 +171,9 @@ module ykp_ul_top (
   ykp_ul_eq u_eq (
       .clk(clk),
       .rst_n(rst_n),
-      .item(item.eq),
-      .data(data.dst),
-      .weight(weight.eq),
+      .item(issue.eq),
+      .data(grid_data.dst),
+      .weight(weights.eq),
       .slope(slope.eq),
       .out(out.eq),
       .ctl(ctl.eq)
@@ -203,11 +203,11 @@ module ykp_ul_top (
       .bresp(m_axi_bresp),
       .bvalid(m_axi_bvalid),
       .bready(m_axi_bready),
-      .item(item.wr),
-      .note(note.wr),
+      .item(issue.wr),
+      .note(bypass.wr),
       .out(out.wr),
-      .est(est.wr),
-      .gain(gain.wr),
+      .est(figures.wr),
+      .gain(gains.wr),
       .rdstat(rdstat.wr),
       .ctl(ctl.wr),
       .evt(evt.wr)
