@@ -61,7 +61,6 @@ package ykp_ul_pkg;
   // descriptor, allocation and record layout
   localparam int unsigned AllocBeats = 4;
   localparam int unsigned RecordBeats = 4;
-  localparam int unsigned MaxFetchBeats = MaxAllocs * AllocBeats;
   localparam int unsigned FetchBeatsW = 7;
   localparam int unsigned RingIdxW = 16;
   localparam int unsigned RingLog2W = 4;

@@ -35,6 +35,8 @@ module ykp_ul_host_chk
     input logic [NumCells-1:0][IrqW-1:0] irq_enable
 );
 
+  localparam int unsigned MaxFetchBeats = MaxAllocs * AllocBeats;
+
   // apb
   ap_pready_reset :
   assert property (@(posedge clk) pready == rst_n);
