@@ -250,9 +250,12 @@ def generate(name, outdir):
     return True
 
 
-def newest_source(filelist):
+BENCH_FOLDERS = ("rtl", os.path.join("rtl", "chk"), os.path.join("dv", "tb"))
+
+
+def newest_source(filelist, folders=BENCH_FOLDERS):
     newest = os.path.getmtime(os.path.join(ROOT, filelist))
-    for folder in ("rtl", os.path.join("rtl", "chk"), os.path.join("dv", "tb")):
+    for folder in folders:
         path = os.path.join(ROOT, folder)
         for name in os.listdir(path):
             if name.endswith((".sv", ".svh", ".f")):
@@ -260,14 +263,14 @@ def newest_source(filelist):
     return newest
 
 
-def verilator_build(builddir, filelist):
+def verilator_build(builddir, filelist, top="tb", folders=BENCH_FOLDERS):
     """Build the bench once per change of its sources; parallel callers wait on one lock."""
     binary = os.path.join(builddir, "tb_sim")
     with open(os.path.join(builddir, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = os.path.join(builddir, "filelist.txt")
         same_list = os.path.exists(stamp) and open(stamp).read() == filelist
-        if same_list and os.path.exists(binary) and os.path.getmtime(binary) > newest_source(filelist):
+        if same_list and os.path.exists(binary) and os.path.getmtime(binary) > newest_source(filelist, folders):
             return binary
         if os.path.exists(binary):
             os.remove(binary)
@@ -276,7 +279,7 @@ def verilator_build(builddir, filelist):
                    # the sampled values of every assertion form one huge function: unoptimized, it builds
                    # in under two minutes instead of over ten
                    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-                   "--top-module", "tb", "-f", filelist, "-Mdir", builddir, "-o", "tb_sim"]
+                   "--top-module", top, "-f", filelist, "-Mdir", builddir, "-o", "tb_sim"]
         code, text = run(command, log=os.path.join(builddir, "build.log"))
         if code != 0 or not os.path.exists(binary):
             print(text[-6000:])

@@ -4,7 +4,15 @@
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
-module ykp_tb_axi_chk (
+module ykp_tb_axi_chk #(
+    parameter int unsigned DataW = 64,
+    // detector bursts: fixed lengths, aligned starts and one read per ID
+    parameter bit FixedLengths = 1,
+    parameter int unsigned MaxReadLen = 255,
+    parameter int unsigned MaxWriteLen = 255,
+    parameter int unsigned ReadAlign = 256,
+    parameter int unsigned WriteAlign = 32
+) (
     input logic        clk,
     input logic        rst_n,
     input logic [ 0:0] arid,
@@ -19,7 +27,7 @@ module ykp_tb_axi_chk (
     input logic        arvalid,
     input logic        arready,
     input logic [ 0:0] rid,
-    input logic [63:0] rdata,
+    input logic [DataW-1:0] rdata,
     input logic [ 1:0] rresp,
     input logic        rlast,
     input logic        rvalid,
@@ -35,8 +43,8 @@ module ykp_tb_axi_chk (
     input logic [ 3:0] awqos,
     input logic        awvalid,
     input logic        awready,
-    input logic [63:0] wdata,
-    input logic [ 7:0] wstrb,
+    input logic [DataW-1:0] wdata,
+    input logic [DataW/8-1:0] wstrb,
     input logic        wlast,
     input logic        wvalid,
     input logic        wready,
@@ -52,9 +60,10 @@ module ykp_tb_axi_chk (
   initial reset_clocked = 1'b0;
   always @(posedge clk) reset_clocked <= !rst_n;
 
+  localparam int unsigned Bytes = DataW / 8;
   localparam logic [7:0] ReadLen = 8'd17;
   localparam logic [7:0] WriteLen = 8'd3;
-  localparam logic [2:0] BeatSize = 3'd3;
+  localparam logic [2:0] BeatSize = 3'($clog2(Bytes));
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheAttr = 4'b0011;
 
@@ -136,7 +145,8 @@ module ykp_tb_axi_chk (
   // burst attributes
   a_ar_attributes :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   arvalid |-> arlen == ReadLen && arsize == BeatSize && arburst == BurstIncr &&
+                   arvalid |-> (FixedLengths ? arlen == ReadLen : int'(arlen) <= MaxReadLen) &&
+                   arsize == BeatSize && arburst == BurstIncr &&
                    !arlock && arcache == CacheAttr && arprot == 3'b000 && arqos == 4'd0)
   else
     check_fail($sformatf(
@@ -152,7 +162,8 @@ module ykp_tb_axi_chk (
 
   a_aw_attributes :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   awvalid |-> awlen == WriteLen && awsize == BeatSize && awburst == BurstIncr &&
+                   awvalid |-> (FixedLengths ? awlen == WriteLen : int'(awlen) <= MaxWriteLen) &&
+                   awsize == BeatSize && awburst == BurstIncr &&
                    !awlock && awcache == CacheAttr && awprot == 3'b000 && awqos == 4'd0)
   else
     check_fail($sformatf(
@@ -166,28 +177,83 @@ module ykp_tb_axi_chk (
                awqos
                ));
 
-  // descriptors sit on 256 bytes and records on 32, so no burst crosses 4 KB
+  // no burst crosses 4 KB
   a_ar_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   arvalid |-> araddr[7:0] == 8'h00 &&
-                   ({1'b0, araddr[11:0]} + 13'(8 * (int'(arlen) + 1))) <= 13'h1000)
+                   arvalid |-> araddr % ReadAlign == 0 &&
+                   ({1'b0, araddr[11:0]} + 13'(Bytes * (int'(arlen) + 1))) <= 13'h1000)
   else check_fail($sformatf("AR address 0x%0h not aligned or crosses 4 KB", araddr));
 
   a_aw_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   awvalid |-> awaddr[4:0] == 5'h00 &&
-                   ({1'b0, awaddr[11:0]} + 13'(8 * (int'(awlen) + 1))) <= 13'h1000)
+                   awvalid |-> awaddr % WriteAlign == 0 &&
+                   ({1'b0, awaddr[11:0]} + 13'(Bytes * (int'(awlen) + 1))) <= 13'h1000)
   else check_fail($sformatf("AW address 0x%0h not aligned or crosses 4 KB", awaddr));
 
   a_w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == 8'hFF)
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb)
   else check_fail($sformatf("W strobes 0x%0h", wstrb));
 
-  // wlast exactly on the fourth beat
-  a_w_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   wvalid |-> wlast == (w_beat == int'(WriteLen)))
-  else check_fail($sformatf("W: wlast %0d on beat %0d", wlast, w_beat));
+  // wlast exactly on the last beat of the burst's awlen
+  int unsigned aw_lengths[$];
+  int unsigned w_expected;
+  int unsigned read_lengths[2][$];
+  int unsigned r_beat[2];
+
+  always @(posedge clk) begin
+    if (!rst_n || FixedLengths) begin
+      aw_lengths.delete();
+      read_lengths[0].delete();
+      read_lengths[1].delete();
+      r_beat[0] = 0;
+      r_beat[1] = 0;
+    end else begin
+      if (wvalid) begin
+        // the burst's address is queued, or on the bus in this cycle
+        if (aw_lengths.size() != 0) w_expected = aw_lengths[0];
+        else if (awvalid) w_expected = int'(awlen);
+        else w_expected = 256;
+        if (w_expected == 256) begin
+          check_fail("W: data beat with no write address");
+        end else if (wlast != (w_beat == w_expected)) begin
+          check_fail($sformatf("W: wlast %0d on beat %0d of awlen %0d", wlast, w_beat, w_expected));
+        end else if (w_beat > w_expected) begin
+          check_fail($sformatf("W: beat %0d beyond awlen %0d", w_beat, w_expected));
+        end
+      end
+      if (awvalid && awready) aw_lengths.push_back(int'(awlen));
+      if (wvalid && wready && wlast && aw_lengths.size() != 0) void'(aw_lengths.pop_front());
+      if (rvalid && rready) begin
+        if (read_lengths[rid].size() == 0) begin
+          check_fail($sformatf("R: beat of ID %0d with no read outstanding", rid));
+        end else begin
+          if (rlast != (r_beat[rid] == read_lengths[rid][0]))
+            check_fail($sformatf(
+                       "R: rlast %0d on beat %0d of arlen %0d, ID %0d",
+                       rlast,
+                       r_beat[rid],
+                       read_lengths[rid][0],
+                       rid
+                       ));
+          if (rlast) begin
+            void'(read_lengths[rid].pop_front());
+            r_beat[rid] = 0;
+          end else begin
+            r_beat[rid]++;
+          end
+        end
+      end
+      if (arvalid && arready) read_lengths[arid].push_back(int'(arlen));
+    end
+  end
+
+  if (FixedLengths) begin : g_fixed
+    // wlast exactly on the fourth beat
+    a_w_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wvalid |-> wlast == (w_beat == int'(WriteLen)))
+    else check_fail($sformatf("W: wlast %0d on beat %0d", wlast, w_beat));
+  end
 
   // the address of a burst is never later than its first data beat
   a_aw_before_w :
@@ -196,9 +262,11 @@ module ykp_tb_axi_chk (
   else check_fail("W: first data beat before its write address");
 
   // one descriptor read outstanding per cell
-  a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> reads_open[arid] == 0)
-  else check_fail($sformatf("AR: cell %0d issued a read with one outstanding", arid));
+  if (FixedLengths) begin : g_one_read
+    a_one_read :
+    assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> reads_open[arid] == 0)
+    else check_fail($sformatf("AR: cell %0d issued a read with one outstanding", arid));
+  end
 
   a_r_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_open[rid] != 0)

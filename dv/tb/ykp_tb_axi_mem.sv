@@ -4,7 +4,11 @@
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
-module ykp_tb_axi_mem (
+module ykp_tb_axi_mem #(
+    parameter int unsigned DataW = 64,
+    parameter int unsigned MaxReads = 4,
+    parameter int unsigned MaxWrites = 8
+) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  longint unsigned        cycle,
@@ -16,7 +20,7 @@ module ykp_tb_axi_mem (
     output logic                   arready,
     // read data
     output logic            [ 0:0] rid,
-    output logic            [63:0] rdata,
+    output logic       [DataW-1:0] rdata,
     output logic            [ 1:0] rresp,
     output logic                   rlast,
     output logic                   rvalid,
@@ -28,8 +32,8 @@ module ykp_tb_axi_mem (
     input  logic                   awvalid,
     output logic                   awready,
     // write data
-    input  logic            [63:0] wdata,
-    input  logic            [ 7:0] wstrb,
+    input  logic       [DataW-1:0] wdata,
+    input  logic     [DataW/8-1:0] wstrb,
     input  logic                   wlast,
     input  logic                   wvalid,
     output logic                   wready,
@@ -43,8 +47,8 @@ module ykp_tb_axi_mem (
   import ykp_tb_pkg::*;
 
   localparam int unsigned NumIds = 2;
-  localparam int unsigned MaxReads = 4;
-  localparam int unsigned MaxWrites = 8;
+  localparam int unsigned Bytes = DataW / 8;
+  localparam int unsigned ByteShift = $clog2(Bytes);
 
   typedef struct {
     logic [0:0] id;
@@ -55,18 +59,18 @@ module ykp_tb_axi_mem (
   } burst_t;
 
   typedef struct {
-    logic [63:0] data[$];
-    logic [7:0]  strb[$];
+    logic [DataW-1:0] data[$];
+    logic [Bytes-1:0] strb[$];
   } wburst_t;
 
   typedef struct {
     burst_t head;
-    logic [63:0] data[$];
-    logic [7:0] strb[$];
+    logic [DataW-1:0] data[$];
+    logic [Bytes-1:0] strb[$];
   } wresp_t;
 
-  // sparse memory of 64-bit words
-  logic [63:0] memory[longint unsigned];
+  // sparse memory of bus words
+  logic [DataW-1:0] memory[longint unsigned];
 
   // injected error responses
   logic [39:0] read_error_address[$];
@@ -77,11 +81,16 @@ module ykp_tb_axi_mem (
   int unsigned write_error_burst[$];
   logic [1:0] write_error_burst_resp[$];
   int unsigned write_bursts[NumIds];
+  int unsigned read_error_id[$];
+  int unsigned read_error_burst[$];
+  logic [1:0] read_error_burst_resp[$];
+  int unsigned read_bursts[NumIds];
 
   // timing knobs
   int unsigned ready_chance;
   int unsigned valid_chance;
   int unsigned latency_max;
+  bit interleave;
   ykp_tb_rng rng;
 
   // channel state
@@ -96,10 +105,17 @@ module ykp_tb_axi_mem (
   bit write_resp_active;
   int unsigned reads_outstanding;
 
+  // read bursts in progress per ID, when the IDs interleave beat by beat
+  bit id_active[NumIds];
+  burst_t id_burst[NumIds];
+  int unsigned id_beat[NumIds];
+  int unsigned beat_owner;
+
   initial begin
     ready_chance = 70;
     valid_chance = 80;
     latency_max = 40;
+    interleave = 0;
     rng = new(1);
     arready = 1'b0;
     rvalid = 1'b0;
@@ -123,12 +139,21 @@ module ykp_tb_axi_mem (
     latency_max = latency;
   endfunction
 
+  // read data of the two IDs interleaved beat by beat
+  function automatic void set_interleave(bit enable);
+    interleave = enable;
+  endfunction
+
   function automatic void clear_state();
     for (int id = 0; id < NumIds; id++) begin
       read_queue[id].delete();
       b_queue[id].delete();
       write_bursts[id] = 0;
+      read_bursts[id] = 0;
+      id_active[id] = 0;
+      id_beat[id] = 0;
     end
+    beat_owner = 0;
     aw_queue.delete();
     w_done.delete();
     w_open.data.delete();
@@ -139,13 +164,13 @@ module ykp_tb_axi_mem (
     reads_outstanding = 0;
   endfunction
 
-  // mem.hex: byte address of a 64-bit word, then its data
+  // mem.hex: byte address of a bus word, then its data
   function automatic bit load(string path);
     int fd;
     int fields;
     string text;
     logic [39:0] address;
-    logic [63:0] data;
+    logic [DataW-1:0] data;
     int line_number = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -158,25 +183,25 @@ module ykp_tb_axi_mem (
       line_number++;
       if (text.len() < 2 || text[0] == "#") continue;
       fields = $sscanf(text, "%h %h", address, data);
-      if (fields != 2 || address[2:0] != 0) begin
+      if (fields != 2 || address % Bytes != 0) begin
         check_fail($sformatf("%s line %0d: cannot parse '%s'", path, line_number, text));
         $fclose(fd);
         return 0;
       end
-      memory[longint'(address>>3)] = data;
+      memory[longint'(address>>ByteShift)] = data;
     end
     $fclose(fd);
     return 1;
   endfunction
 
-  function automatic logic [63:0] read_word(logic [39:0] address);
-    longint unsigned key = longint'(address >> 3);
+  function automatic logic [DataW-1:0] read_word(logic [39:0] address);
+    longint unsigned key = longint'(address >> ByteShift);
     if (memory.exists(key)) return memory[key];
-    return 64'h0;
+    return '0;
   endfunction
 
-  function automatic void write_word(logic [39:0] address, logic [63:0] data);
-    memory[longint'(address>>3)] = data;
+  function automatic void write_word(logic [39:0] address, logic [DataW-1:0] data);
+    memory[longint'(address>>ByteShift)] = data;
   endfunction
 
   function automatic void add_read_error(logic [39:0] address, logic [1:0] resp);
@@ -197,7 +222,18 @@ module ykp_tb_axi_mem (
     write_error_burst_resp.push_back(resp);
   endfunction
 
+  // error on the n-th read burst of an ID, counted from 1 since reset
+  function automatic void add_read_error_burst(int unsigned id, int unsigned burst,
+                                               logic [1:0] resp);
+    read_error_id.push_back(id);
+    read_error_burst.push_back(burst);
+    read_error_burst_resp.push_back(resp);
+  endfunction
+
   function automatic void clear_errors();
+    read_error_id.delete();
+    read_error_burst.delete();
+    read_error_burst_resp.delete();
     read_error_address.delete();
     read_error_resp.delete();
     write_error_address.delete();
@@ -211,7 +247,7 @@ module ykp_tb_axi_mem (
   // its count. Read errors hold until cleared.
   function automatic logic [1:0] write_error_for(logic [0:0] id, logic [39:0] address,
                                                  int unsigned beats);
-    logic [39:0] last = address + 40'(8 * beats);
+    logic [39:0] last = address + 40'(Bytes * beats);
     logic [1:0] resp;
     write_bursts[id]++;
     foreach (write_error_id[i]) begin
@@ -234,8 +270,25 @@ module ykp_tb_axi_mem (
     return 2'b00;
   endfunction
 
+  // a read error by count answers its burst only
+  function automatic logic [1:0] read_error_for(logic [0:0] id, logic [39:0] address,
+                                                int unsigned beats);
+    logic [1:0] resp;
+    read_bursts[id]++;
+    foreach (read_error_id[i]) begin
+      if (read_error_id[i] == id && read_error_burst[i] == read_bursts[id]) begin
+        resp = read_error_burst_resp[i];
+        read_error_id.delete(i);
+        read_error_burst.delete(i);
+        read_error_burst_resp.delete(i);
+        return resp;
+      end
+    end
+    return error_for(address, beats, 0);
+  endfunction
+
   function automatic logic [1:0] error_for(logic [39:0] address, int unsigned beats, bit write);
-    logic [39:0] last = address + 40'(8 * beats);
+    logic [39:0] last = address + 40'(Bytes * beats);
     if (write) begin
       foreach (write_error_address[i])
       if (write_error_address[i] >= address && write_error_address[i] < last)
@@ -265,7 +318,8 @@ module ykp_tb_axi_mem (
       bvalid  <= 1'b0;
     end else begin
       step_read_address();
-      step_read_data();
+      if (interleave) step_read_data_interleaved();
+      else step_read_data();
       step_write();
       step_write_response();
     end
@@ -279,7 +333,7 @@ module ykp_tb_axi_mem (
       burst.address = araddr;
       burst.beats = int'(arlen) + 1;
       burst.due = cycle + rng.below(latency_max + 1);
-      burst.resp = error_for(araddr, burst.beats, 0);
+      burst.resp = read_error_for(arid, araddr, burst.beats);
       read_queue[arid].push_back(burst);
       reads_outstanding++;
     end
@@ -313,9 +367,47 @@ module ykp_tb_axi_mem (
     end else if (read_active && rng.percent(valid_chance)) begin
       rvalid <= 1'b1;
       rid    <= read_burst.id;
-      rdata  <= read_word(read_burst.address + 40'(8 * read_beat));
+      rdata  <= read_word(read_burst.address + 40'(Bytes * read_beat));
       rresp  <= read_burst.resp;
       rlast  <= read_beat + 1 == read_burst.beats;
+    end else begin
+      rvalid <= 1'b0;
+      rlast  <= 1'b0;
+    end
+  endtask
+
+  // read data, a burst of each ID open at once and every beat from either
+  task automatic step_read_data_interleaved();
+    int unsigned pick;
+    int chosen;
+    if (rvalid && rready) begin
+      id_beat[beat_owner]++;
+      if (id_beat[beat_owner] == id_burst[beat_owner].beats) begin
+        id_active[beat_owner] = 0;
+        reads_outstanding--;
+      end
+    end
+    for (int id = 0; id < NumIds; id++) begin
+      if (!id_active[id] && read_queue[id].size() != 0 && read_queue[id][0].due <= cycle) begin
+        id_burst[id]  = read_queue[id].pop_front();
+        id_active[id] = 1;
+        id_beat[id]   = 0;
+      end
+    end
+    if (rvalid && !rready) return;
+    chosen = -1;
+    pick   = rng.below(NumIds);
+    for (int k = 0; k < NumIds; k++) begin
+      int id = (pick + k) % NumIds;
+      if (chosen < 0 && id_active[id]) chosen = id;
+    end
+    if (chosen >= 0 && rng.percent(valid_chance)) begin
+      beat_owner = chosen;
+      rvalid <= 1'b1;
+      rid    <= id_burst[chosen].id;
+      rdata  <= read_word(id_burst[chosen].address + 40'(Bytes * id_beat[chosen]));
+      rresp  <= id_burst[chosen].resp;
+      rlast  <= id_beat[chosen] + 1 == id_burst[chosen].beats;
     end else begin
       rvalid <= 1'b0;
       rlast  <= 1'b0;
@@ -380,10 +472,10 @@ module ykp_tb_axi_mem (
           write_resp_active = 1;
           if (b_current.head.resp == 2'b00) begin
             foreach (b_current.data[beat]) begin
-              logic [63:0] merged;
-              logic [39:0] address = b_current.head.address + 40'(8 * beat);
+              logic [DataW-1:0] merged;
+              logic [39:0] address = b_current.head.address + 40'(Bytes * beat);
               merged = read_word(address);
-              for (int lane = 0; lane < 8; lane++)
+              for (int lane = 0; lane < Bytes; lane++)
               if (b_current.strb[beat][lane]) merged[8*lane+:8] = b_current.data[beat][8*lane+:8];
               write_word(address, merged);
             end
