@@ -67,6 +67,13 @@ def data_symbols(modulation, count, m, rng):
     return symbols, precoded
 
 
+def fits(alloc):
+    """An allocation that can be placed on the grid at all, valid or not."""
+    if not 1 <= alloc["num_rb"] <= common.MAX_RB or not 1 <= alloc["layers"] <= common.MAX_LAYERS:
+        return False
+    return all(slot["first_rb"] + alloc["num_rb"] <= common.MAX_RB for slot in alloc["slots"])
+
+
 def build_subframe(desc, level, rng):
     """Complex grid [symbol, 1200, antenna] in LSB before rounding, and the truth of every item."""
     ext_cp = desc["cp"] == "extended"
@@ -75,6 +82,8 @@ def build_subframe(desc, level, rng):
     truth = {}
 
     for alloc_index, alloc in enumerate(desc["allocations"]):
+        if not fits(alloc):
+            continue
         layers = alloc["layers"]
         m = alloc["num_rb"] * common.RB_SUBCARRIERS
         owners = common.ue_of_layers(alloc)
@@ -112,7 +121,7 @@ def build_subframe(desc, level, rng):
                 symbol = common.data_symbol(ext_cp, slot, index)
                 grid[symbol, band, :] += np.einsum("alk,lk->ka", channel, sent[:, index, :])
 
-            truth[(alloc_index, slot)] = {"channel": channel, "sent": sent, "qam": qam_symbols, "sending": sending,
+            truth[(alloc_index, slot)] = {"channel": np.transpose(channel, (1, 0, 2)), "sent": sent, "qam": qam_symbols, "sending": sending,
                                           "pilots": pilots}
     return grid, truth
 

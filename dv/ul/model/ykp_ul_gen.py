@@ -156,6 +156,21 @@ def build_grids(case):
     return built
 
 
+def item_samples(grid, item, complex_values=True):
+    """DMRS [M, antenna] and data [symbol, M, antenna] of one item from a quantized grid."""
+    m = common.RB_SUBCARRIERS * item["num_rb"]
+    first = common.RB_SUBCARRIERS * item["first_rb"]
+    band = slice(first, first + m)
+    count = common.data_symbol_count(item["ext_cp"], item["shortened"], item["slot"])
+    rows = [common.data_symbol(item["ext_cp"], item["slot"], index) for index in range(count)]
+    dmrs_row = common.dmrs_symbol(item["ext_cp"], item["slot"])
+    real, imag = grid["real"], grid["imag"]
+    if complex_values:
+        values = real + 1j * imag
+        return values[dmrs_row, band, :], values[rows][:, band, :]
+    return (real[dmrs_row, band, :], imag[dmrs_row, band, :]), (real[rows][:, band, :], imag[rows][:, band, :])
+
+
 def grid_rows(desc, full_grid):
     """Subcarriers of the grid that the memory image holds."""
     if full_grid:
@@ -293,10 +308,12 @@ def main(argv=None):
         json.dump(layout(case), handle, indent=1)
 
     if args.no_expected:
+        import ykp_ul_records as records
+
         expected = {"record_counts": {}}
         for cell in case["cells"]:
-            expected["record_counts"][cell["cell"]] = sum(2 * len(desc["allocations"]) + 1
-                                                          for desc in cell["descriptors"])
+            expected["record_counts"][cell["cell"]] = sum(
+                2 * len(desc["allocations"]) + 1 if records.descriptor_valid(desc) else 1 for desc in cell["descriptors"])
     else:
         import ykp_ul_fixed as fixed
 
