@@ -1,0 +1,1081 @@
+// the bench computes in wide integers and its models update their own state with blocking
+// writes on clock edges, read by no design process
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+module ykp_ul_tb;
+
+  import ykp_tb_pkg::*;
+
+  localparam int unsigned DataW = 128;
+  localparam int unsigned BeatBytes = DataW / 8;
+  localparam int unsigned RecBytes = 64;
+  localparam int unsigned MaxGridBeats = 48;
+  localparam int unsigned MaxHostBeats = 64;
+  localparam int unsigned MaxWriteBeats = 12;
+  localparam logic [11:0] CellBase[NumCells] = '{12'h100, 12'h200};
+
+  // register offsets within a cell block
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h00;
+  localparam logic [11:0] RegStatus = 12'h04;
+  localparam logic [11:0] RegIrqStatus = 12'h08;
+  localparam logic [11:0] RegIrqEnable = 12'h0C;
+  localparam logic [11:0] RegDringBaseLo = 12'h10;
+  localparam logic [11:0] RegDringLog2 = 12'h18;
+  localparam logic [11:0] RegDringProd = 12'h1C;
+  localparam logic [11:0] RegDringCons = 12'h20;
+  localparam logic [11:0] RegRringBaseLo = 12'h24;
+  localparam logic [11:0] RegRringBaseHi = 12'h28;
+  localparam logic [11:0] RegRringLog2 = 12'h2C;
+  localparam logic [11:0] RegRringWr = 12'h30;
+  localparam logic [11:0] RegCntDescError = 12'h4C;
+  localparam logic [11:0] RegLastCell = 12'h60;
+  localparam logic [31:0] IdValue = 32'h594B_5501;
+
+  // clock and reset
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  logic reset_clocked;
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    reset_clocked = 1'b0;
+  end
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) reset_clocked <= !rst_n;
+
+  // apb
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [11:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+
+  // axi
+  logic [0:0] axi_arid;
+  logic [39:0] axi_araddr;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_arlock;
+  logic [3:0] axi_arcache;
+  logic [2:0] axi_arprot;
+  logic [3:0] axi_arqos;
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [0:0] axi_rid;
+  logic [DataW-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic [0:0] axi_awid;
+  logic [39:0] axi_awaddr;
+  logic [7:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic axi_awlock;
+  logic [3:0] axi_awcache;
+  logic [2:0] axi_awprot;
+  logic [3:0] axi_awqos;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [DataW-1:0] axi_wdata;
+  logic [DataW/8-1:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [0:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_bvalid;
+  logic axi_bready;
+
+  logic [NumCells-1:0] irq;
+
+  ykp_ul_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_apb_psel   (apb_psel),
+      .s_apb_penable(apb_penable),
+      .s_apb_pwrite (apb_pwrite),
+      .s_apb_paddr  (apb_paddr),
+      .s_apb_pwdata (apb_pwdata),
+      .s_apb_pstrb  (apb_pstrb),
+      .s_apb_pprot  (apb_pprot),
+      .s_apb_prdata (apb_prdata),
+      .s_apb_pready (apb_pready),
+      .s_apb_pslverr(apb_pslverr),
+      .m_axi_awid   (axi_awid),
+      .m_axi_awaddr (axi_awaddr),
+      .m_axi_awlen  (axi_awlen),
+      .m_axi_awsize (axi_awsize),
+      .m_axi_awburst(axi_awburst),
+      .m_axi_awlock (axi_awlock),
+      .m_axi_awcache(axi_awcache),
+      .m_axi_awprot (axi_awprot),
+      .m_axi_awqos  (axi_awqos),
+      .m_axi_awvalid(axi_awvalid),
+      .m_axi_awready(axi_awready),
+      .m_axi_wdata  (axi_wdata),
+      .m_axi_wstrb  (axi_wstrb),
+      .m_axi_wlast  (axi_wlast),
+      .m_axi_wvalid (axi_wvalid),
+      .m_axi_wready (axi_wready),
+      .m_axi_bid    (axi_bid),
+      .m_axi_bresp  (axi_bresp),
+      .m_axi_bvalid (axi_bvalid),
+      .m_axi_bready (axi_bready),
+      .m_axi_arid   (axi_arid),
+      .m_axi_araddr (axi_araddr),
+      .m_axi_arlen  (axi_arlen),
+      .m_axi_arsize (axi_arsize),
+      .m_axi_arburst(axi_arburst),
+      .m_axi_arlock (axi_arlock),
+      .m_axi_arcache(axi_arcache),
+      .m_axi_arprot (axi_arprot),
+      .m_axi_arqos  (axi_arqos),
+      .m_axi_arvalid(axi_arvalid),
+      .m_axi_arready(axi_arready),
+      .m_axi_rid    (axi_rid),
+      .m_axi_rdata  (axi_rdata),
+      .m_axi_rresp  (axi_rresp),
+      .m_axi_rlast  (axi_rlast),
+      .m_axi_rvalid (axi_rvalid),
+      .m_axi_rready (axi_rready),
+      .irq          (irq)
+  );
+
+  ykp_tb_apb_host u_host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (apb_psel),
+      .penable(apb_penable),
+      .pwrite (apb_pwrite),
+      .paddr  (apb_paddr),
+      .pwdata (apb_pwdata),
+      .pstrb  (apb_pstrb),
+      .pprot  (apb_pprot),
+      .prdata (apb_prdata),
+      .pready (apb_pready),
+      .pslverr(apb_pslverr)
+  );
+
+  ykp_tb_axi_mem #(
+      .DataW    (DataW),
+      .MaxReads (16),
+      .MaxWrites(16)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .arid   (axi_arid),
+      .araddr (axi_araddr),
+      .arlen  (axi_arlen),
+      .arvalid(axi_arvalid),
+      .arready(axi_arready),
+      .rid    (axi_rid),
+      .rdata  (axi_rdata),
+      .rresp  (axi_rresp),
+      .rlast  (axi_rlast),
+      .rvalid (axi_rvalid),
+      .rready (axi_rready),
+      .awid   (axi_awid),
+      .awaddr (axi_awaddr),
+      .awlen  (axi_awlen),
+      .awvalid(axi_awvalid),
+      .awready(axi_awready),
+      .wdata  (axi_wdata),
+      .wstrb  (axi_wstrb),
+      .wlast  (axi_wlast),
+      .wvalid (axi_wvalid),
+      .wready (axi_wready),
+      .bid    (axi_bid),
+      .bresp  (axi_bresp),
+      .bvalid (axi_bvalid),
+      .bready (axi_bready)
+  );
+
+  ykp_tb_axi_chk #(
+      .DataW       (DataW),
+      .FixedLengths(0),
+      .MaxReadLen  (MaxHostBeats - 1),
+      .MaxWriteLen (MaxWriteBeats - 1),
+      .ReadAlign   (BeatBytes),
+      .WriteAlign  (BeatBytes)
+  ) u_axi_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arid   (axi_arid),
+      .araddr (axi_araddr),
+      .arlen  (axi_arlen),
+      .arsize (axi_arsize),
+      .arburst(axi_arburst),
+      .arlock (axi_arlock),
+      .arcache(axi_arcache),
+      .arprot (axi_arprot),
+      .arqos  (axi_arqos),
+      .arvalid(axi_arvalid),
+      .arready(axi_arready),
+      .rid    (axi_rid),
+      .rdata  (axi_rdata),
+      .rresp  (axi_rresp),
+      .rlast  (axi_rlast),
+      .rvalid (axi_rvalid),
+      .rready (axi_rready),
+      .awid   (axi_awid),
+      .awaddr (axi_awaddr),
+      .awlen  (axi_awlen),
+      .awsize (axi_awsize),
+      .awburst(axi_awburst),
+      .awlock (axi_awlock),
+      .awcache(axi_awcache),
+      .awprot (axi_awprot),
+      .awqos  (axi_awqos),
+      .awvalid(axi_awvalid),
+      .awready(axi_awready),
+      .wdata  (axi_wdata),
+      .wstrb  (axi_wstrb),
+      .wlast  (axi_wlast),
+      .wvalid (axi_wvalid),
+      .wready (axi_wready),
+      .bid    (axi_bid),
+      .bresp  (axi_bresp),
+      .bvalid (axi_bvalid),
+      .bready (axi_bready)
+  );
+
+  ykp_tb_watchdog u_watchdog (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  // reads by ID: grid bursts of at most one chunk, host reads of one descriptor or whole records
+  a_grid_read_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   axi_arvalid && axi_arid == 1'b0 |-> int'(axi_arlen) < MaxGridBeats)
+  else check_fail($sformatf("AR: grid read of %0d beats", int'(axi_arlen) + 1));
+
+  a_host_read_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   axi_arvalid && axi_arid == 1'b1 |-> axi_arlen == 8'd0 || axi_arlen[1:0] == 2'b11)
+  else check_fail($sformatf("AR: host read of %0d beats", int'(axi_arlen) + 1));
+
+  // registered from reset, so quiet in the first cycle after it
+  a_quiet_after_reset :
+  assert property (@(posedge clk) rst_n && reset_clocked |->
+                   !axi_arvalid && !axi_awvalid && !axi_wvalid && !axi_rready && !axi_bready)
+  else check_fail("AXI valid or ready output high in the first cycle after reset");
+
+  a_irq_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_clocked |-> irq == '0)
+  else check_fail("irq high in reset");
+
+  // run settings
+  string test_name;
+  string case_dir;
+  int unsigned seed;
+  int unsigned poll_interval;
+  longint unsigned reset_after;
+  longint unsigned cycles_limit;
+  int unsigned records_expected[NumCells];
+  bit records_given[NumCells];
+  logic [39:0] dump_base[$];
+  longint unsigned dump_bytes[$];
+
+  // report rings as written by the host
+  logic [39:0] rring_base[NumCells];
+  int unsigned rring_log2[NumCells];
+  longint unsigned prod_cycle[NumCells];
+  bit prod_written[NumCells];
+
+  // write bursts by ID, until their response
+  typedef struct {
+    logic [39:0] address;
+    int unsigned beats;
+    longint unsigned issued;
+    longint unsigned number;
+  } write_t;
+
+  write_t writes_open[NumCells][$];
+
+  // write data by burst number, which W and AW share because data follows the address order
+  logic [DataW-1:0] write_data[longint unsigned][$];
+  logic [DataW-1:0] w_beats[$];
+  longint unsigned aw_number;
+  longint unsigned w_number;
+  int log_fd;
+  int records_fd;
+  int unsigned records_seen[NumCells];
+  longint unsigned last_record_cycle[NumCells];
+  longint unsigned item_cycles_max;
+  longint unsigned item_cycles_min;
+
+  function automatic bit in_ring(int cell_id, logic [39:0] address);
+    longint unsigned size = longint'(RecBytes) << (rring_log2[cell_id] > 12 ? 12 : rring_log2[cell_id]);
+    return address >= rring_base[cell_id] && address < rring_base[cell_id] + size;
+  endfunction
+
+  // write responses and records, with their cycles
+  always @(posedge clk) begin
+    write_t burst;
+    int owner;
+    if (!rst_n) begin
+      for (int c = 0; c < NumCells; c++) writes_open[c].delete();
+      write_data.delete();
+      w_beats.delete();
+      aw_number = 0;
+      w_number  = 0;
+    end else begin
+      if (axi_wvalid && axi_wready) begin
+        w_beats.push_back(axi_wdata);
+        if (axi_wlast) begin
+          write_data[w_number] = w_beats;
+          w_beats.delete();
+          w_number++;
+        end
+      end
+      if (axi_awvalid && axi_awready) begin
+        burst.address = axi_awaddr;
+        burst.beats   = int'(axi_awlen) + 1;
+        burst.issued  = cycle;
+        burst.number  = aw_number;
+        aw_number++;
+        writes_open[axi_awid].push_back(burst);
+        if (log_fd != 0)
+          $fdisplay(log_fd, "AW %0d %010h %0d %0d", axi_awid, axi_awaddr, burst.beats, cycle);
+      end
+      if (axi_bvalid && axi_bready) begin
+        if (writes_open[axi_bid].size() == 0) begin
+          check_fail($sformatf("B: response of ID %0d with no write outstanding", axi_bid));
+        end else begin
+          burst = writes_open[axi_bid].pop_front();
+          if (log_fd != 0)
+            $fdisplay(
+                log_fd,
+                "B %0d %010h %0d %0d %0d",
+                axi_bid,
+                burst.address,
+                burst.beats,
+                axi_bresp,
+                cycle
+            );
+          owner = -1;
+          for (int c = 0; c < NumCells; c++) if (in_ring(c, burst.address)) owner = c;
+          if (owner >= 0) begin
+            if (owner != int'(axi_bid) || burst.beats != 4) begin
+              check_fail($sformatf(
+                         "record write at 0x%010h: ID %0d, %0d beats; expected ID %0d, 4 beats",
+                         burst.address,
+                         axi_bid,
+                         burst.beats,
+                         owner
+                         ));
+            end
+            if (axi_bresp == 2'b00) note_record(owner, burst.address);
+            if (records_fd != 0) begin
+              $fwrite(records_fd, "%s%0d %010h", axi_bresp == 2'b00 ? "" : "E ", axi_bid,
+                      burst.address);
+              for (int w = 0; w < 4; w++) begin
+                $fwrite(
+                    records_fd, " %032h", write_data.exists(burst.number
+                    ) && write_data[burst.number].size() > w ? write_data[burst.number][w] : 128'h0);
+              end
+              $fwrite(records_fd, "\n");
+            end
+          end
+          write_data.delete(burst.number);
+        end
+      end
+    end
+  end
+
+  // the memory holds the record once its response is raised
+  function automatic void note_record(int cell_id, logic [39:0] address);
+    logic [127:0] word0;
+    longint unsigned since;
+    longint unsigned step;
+    int unsigned kind;
+    word0 = u_mem.read_word(address);
+    kind  = word0[23:16];
+    since = prod_written[cell_id] ? cycle - prod_cycle[cell_id] : 0;
+    step  = records_seen[cell_id] == 0 ? since : cycle - last_record_cycle[cell_id];
+    if (log_fd != 0)
+      $fdisplay(
+          log_fd,
+          "RECORD %0d %0d %0d %0d %0d %0d %0d %010h",
+          cell_id,
+          word0[15:0],
+          kind,
+          word0[51:48],
+          word0[52],
+          since,
+          cycle,
+          address
+      );
+    if (kind == 1) begin
+      $display(
+          "cell %0d item alloc %0d slot %0d status 0x%02h: record %0d cycles after DRING_PROD, %0d after the previous record",
+          cell_id, word0[51:48], word0[52], word0[63:56], since, step);
+      if (step > item_cycles_max) item_cycles_max = step;
+      if (item_cycles_min == 0 || step < item_cycles_min) item_cycles_min = step;
+    end else begin
+      $display("cell %0d record type %0d sequence %0d: %0d cycles after DRING_PROD", cell_id, kind,
+               word0[15:0], since);
+    end
+    records_seen[cell_id]++;
+    last_record_cycle[cell_id] = cycle;
+  endfunction
+
+  // register map of the interface specification
+  function automatic bit register_mapped(logic [11:0] address);
+    if (address[1:0] != 2'b00) return 0;
+    if (address == RegId) return 1;
+    for (int c = 0; c < NumCells; c++) begin
+      if (address >= CellBase[c] && address <= CellBase[c] + RegLastCell) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic reg_write(input logic [11:0] address, input logic [31:0] data,
+                           input logic [3:0] strobes = 4'hF);
+    logic error;
+    u_host.write(address, data, strobes, error);
+    track_write(address, data, strobes);
+    if (rst_n) begin
+      check_equal($sformatf("pslverr of write to 0x%03h", address), error, !register_mapped(address
+                  ));
+    end
+  endtask
+
+  task automatic reg_read(input logic [11:0] address, output logic [31:0] data);
+    logic error;
+    u_host.read(address, data, error);
+    if (rst_n) begin
+      check_equal($sformatf("pslverr of read of 0x%03h", address), error, !register_mapped(address
+                  ));
+    end
+  endtask
+
+  task automatic reg_expect(input logic [11:0] address, input logic [31:0] expected,
+                            input logic [31:0] mask = 32'hFFFF_FFFF, input string what = "");
+    logic [31:0] data;
+    reg_read(address, data);
+    check_equal($sformatf("read of 0x%03h%s%s", address, what == "" ? "" : " ", what), data & mask,
+                expected & mask);
+  endtask
+
+  function automatic logic [31:0] merge_bytes(logic [31:0] old_value, logic [31:0] data,
+                                              logic [3:0] strobes);
+    logic [31:0] merged = old_value;
+    for (int b = 0; b < 4; b++) if (strobes[b]) merged[8*b+:8] = data[8*b+:8];
+    return merged;
+  endfunction
+
+  // the bench follows the ring registers and the producer writes
+  logic [31:0] rring_lo[NumCells];
+  logic [31:0] rring_hi[NumCells];
+
+  function automatic void track_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobes);
+    for (int c = 0; c < NumCells; c++) begin
+      if (address == CellBase[c] + RegRringBaseLo)
+        rring_lo[c] = merge_bytes(rring_lo[c], data, strobes) & 32'hFFFF_FFC0;
+      if (address == CellBase[c] + RegRringBaseHi)
+        rring_hi[c] = merge_bytes(rring_hi[c], data, strobes) & 32'h0000_00FF;
+      if (address == CellBase[c] + RegRringLog2)
+        rring_log2[c] = merge_bytes(0, data, strobes) & 4'hF;
+      rring_base[c] = {rring_hi[c][7:0], rring_lo[c]};
+      if (address == CellBase[c] + RegDringProd) begin
+        prod_cycle[c]   = cycle;
+        prod_written[c] = 1;
+      end
+    end
+  endfunction
+
+  task automatic apply_reset(int unsigned length);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    for (int c = 0; c < NumCells; c++) begin
+      rring_lo[c] = 0;
+      rring_hi[c] = 0;
+      rring_base[c] = 0;
+      rring_log2[c] = 0;
+      prod_written[c] = 0;
+      records_seen[c] = 0;
+    end
+    // an APB access in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b1;
+    reg_expect(RegId, IdValue, 32'hFFFF_FFFF, "in the first cycle after reset");
+  endtask
+
+  task automatic wait_cycles(longint unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // apb.txt and apb_end.txt
+  typedef enum {
+    CmdWrite,
+    CmdRead,
+    CmdWait
+  } cmd_e;
+
+  typedef struct {
+    cmd_e kind;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [31:0] mask;
+    longint unsigned count;
+    int line;
+  } cmd_t;
+
+  function automatic bit load_script(string path, ref cmd_t script[$]);
+    int fd;
+    int fields;
+    string text;
+    string keyword;
+    cmd_t command;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [31:0] mask;
+    longint unsigned count;
+    int line_number = 0;
+    script.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check_fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      line_number++;
+      keyword = "";
+      fields  = $sscanf(text, "%s", keyword);
+      if (fields < 1 || keyword.len() == 0 || keyword[0] == "#") continue;
+      command.line = line_number;
+      command.address = 0;
+      command.data = 0;
+      command.mask = 0;
+      command.count = 0;
+      if (keyword == "W") begin
+        command.kind = CmdWrite;
+        fields = $sscanf(text, "W %h %h", address, data) == 2 ? 1 : 0;
+        command.address = address;
+        command.data = data;
+      end else if (keyword == "R") begin
+        command.kind = CmdRead;
+        fields = $sscanf(text, "R %h %h %h", address, data, mask) == 3 ? 1 : 0;
+        command.address = address;
+        command.data = data;
+        command.mask = mask;
+      end else if (keyword == "WAIT") begin
+        command.kind = CmdWait;
+        fields = $sscanf(text, "WAIT %d", count) == 1 ? 1 : 0;
+        command.count = count;
+      end else begin
+        fields = 0;
+      end
+      if (fields != 1) begin
+        check_fail($sformatf("%s line %0d: cannot parse '%s'", path, line_number, text));
+        $fclose(fd);
+        return 0;
+      end
+      script.push_back(command);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  task automatic run_script(string name, ref cmd_t script[$]);
+    logic [31:0] data;
+    foreach (script[k]) begin
+      case (script[k].kind)
+        CmdWrite: reg_write(script[k].address, script[k].data);
+        CmdRead: begin
+          reg_read(script[k].address, data);
+          check_equal($sformatf(
+                      "%s line %0d: read of 0x%03h", name, script[k].line, script[k].address),
+                      data & script[k].mask, script[k].data & script[k].mask);
+        end
+        default:  wait_cycles(script[k].count);
+      endcase
+    end
+  endtask
+
+  // run.txt
+  function automatic bit load_run(string path);
+    int fd;
+    int fields;
+    string text;
+    string keyword;
+    longint unsigned value;
+    int cell_id;
+    int unsigned count;
+    logic [39:0] address;
+    logic [1:0] resp;
+    int line_number = 0;
+    bit have_cycles = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check_fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      line_number++;
+      keyword = "";
+      fields  = $sscanf(text, "%s", keyword);
+      if (fields < 1 || keyword.len() == 0 || keyword[0] == "#") continue;
+      if (keyword == "CYCLES") begin
+        fields = $sscanf(text, "CYCLES %d", value) == 1;
+        cycles_limit = value;
+        have_cycles = 1;
+      end else if (keyword == "RECORDS") begin
+        fields = $sscanf(text, "RECORDS %d %d", cell_id, count) == 2 && cell_id >= 0 &&
+            cell_id < NumCells;
+        if (fields) begin
+          records_expected[cell_id] = count;
+          records_given[cell_id] = 1;
+        end
+      end else if (keyword == "DUMP") begin
+        fields = $sscanf(text, "DUMP %h %d", address, value) == 2 && address % BeatBytes == 0;
+        if (fields) begin
+          dump_base.push_back(address);
+          dump_bytes.push_back(value);
+        end
+      end else if (keyword == "AXI_READ_ERROR") begin
+        fields = $sscanf(text, "AXI_READ_ERROR %h %h", address, resp) == 2;
+        if (fields) u_mem.add_read_error(address, resp);
+      end else if (keyword == "AXI_WRITE_ERROR") begin
+        fields = $sscanf(text, "AXI_WRITE_ERROR %h %h", address, resp) == 2;
+        if (fields) u_mem.add_write_error(address, resp);
+      end else if (keyword == "AXI_READ_ERROR_BURST") begin
+        fields = $sscanf(text, "AXI_READ_ERROR_BURST %d %d %h", cell_id, count, resp) == 3;
+        if (fields) u_mem.add_read_error_burst(cell_id, count, resp);
+      end else if (keyword == "AXI_WRITE_ERROR_BURST") begin
+        fields = $sscanf(text, "AXI_WRITE_ERROR_BURST %d %d %h", cell_id, count, resp) == 3;
+        if (fields) u_mem.add_write_error_burst(cell_id, count, resp);
+      end else begin
+        fields = 0;
+      end
+      if (fields != 1) begin
+        check_fail($sformatf("%s line %0d: cannot parse '%s'", path, line_number, text));
+        $fclose(fd);
+        return 0;
+      end
+    end
+    $fclose(fd);
+    if (!have_cycles) check_fail($sformatf("%s: no CYCLES line", path));
+    return have_cycles;
+  endfunction
+
+  function automatic bit file_exists(string path);
+    int fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // output buffers and rings for the checker
+  function automatic void dump_memory(string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      check_fail($sformatf("cannot write %s", path));
+      return;
+    end
+    foreach (dump_base[k]) begin
+      for (longint unsigned offset = 0; offset < dump_bytes[k]; offset += BeatBytes) begin
+        logic [39:0] address = dump_base[k] + 40'(offset);
+        $fdisplay(fd, "%010h %032h", address, u_mem.read_word(address));
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  task automatic dump_registers(string path);
+    logic [31:0] data;
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      check_fail($sformatf("cannot write %s", path));
+      return;
+    end
+    reg_read(RegId, data);
+    $fdisplay(fd, "%03h %08h", RegId, data);
+    for (int c = 0; c < NumCells; c++) begin
+      for (int offset = 0; offset <= RegLastCell; offset += 4) begin
+        reg_read(CellBase[c] + 12'(offset), data);
+        $fdisplay(fd, "%03h %08h", CellBase[c] + 12'(offset), data);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic bit records_done(int unsigned write_index[NumCells]);
+    for (int c = 0; c < NumCells; c++) begin
+      if (records_given[c] && write_index[c] < records_expected[c]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // poll RRING_WR until every cell has its records, or the reset or the watchdog comes first
+  task automatic wait_records(longint unsigned started, output bit interrupted);
+    logic [31:0] data;
+    int unsigned write_index[NumCells];
+    interrupted = 0;
+    foreach (write_index[c]) write_index[c] = 0;
+    forever begin
+      for (int c = 0; c < NumCells; c++) begin
+        if (!records_given[c]) continue;
+        reg_read(CellBase[c] + RegRringWr, data);
+        write_index[c] = data[15:0];
+      end
+      if (records_done(write_index)) break;
+      if (u_watchdog.fired) break;
+      if (reset_after != 0 && cycle - started >= reset_after) begin
+        interrupted = 1;
+        break;
+      end
+      wait_cycles(poll_interval);
+    end
+  endtask
+
+  task automatic test_case();
+    cmd_t script[$];
+    cmd_t closing[$];
+    bit interrupted;
+    bit have_closing;
+    logic [31:0] data;
+    longint unsigned started;
+    ykp_tb_rng rng = new(seed ^ 32'h5a5a);
+
+    if (case_dir == "") begin
+      check_fail("no +case_dir given");
+      return;
+    end
+    if (!load_run({case_dir, "/run.txt"})) return;
+    if (!load_script({case_dir, "/apb.txt"}, script)) return;
+    have_closing = file_exists({case_dir, "/apb_end.txt"});
+    if (have_closing && !load_script({case_dir, "/apb_end.txt"}, closing)) return;
+    if (!u_mem.load({case_dir, "/mem.hex"})) return;
+    log_fd = $fopen({case_dir, "/axi_log.txt"}, "w");
+    records_fd = $fopen({case_dir, "/records.txt"}, "w");
+    $display("case %s: watchdog %0d cycles, records %0d and %0d", case_dir, cycles_limit,
+             records_expected[0], records_expected[1]);
+
+    apply_reset(2 + rng.below(8));
+    started = cycle;
+    u_watchdog.arm(cycles_limit, "expected records");
+    run_script("apb.txt", script);
+    wait_records(started, interrupted);
+
+    // reset in mid-traffic, then the whole case again from a fresh memory image
+    if (interrupted) begin
+      $display("[%0d] reset in mid-traffic, %0d and %0d records written so far", cycle,
+               records_seen[0], records_seen[1]);
+      u_watchdog.disarm();
+      apply_reset(2 + rng.below(8));
+      for (int c = 0; c < NumCells; c++) begin
+        reg_expect(CellBase[c] + RegCtrl, 0, 32'hFFFF_FFFF, "after the reset");
+        reg_expect(CellBase[c] + RegRringWr, 0, 32'hFFFF_FFFF, "after the reset");
+        reg_expect(CellBase[c] + RegDringCons, 0, 32'hFFFF_FFFF, "after the reset");
+      end
+      if (!u_mem.load({case_dir, "/mem.hex"})) return;
+      if (log_fd != 0) $fdisplay(log_fd, "RESET %0d", cycle);
+      if (records_fd != 0) $fclose(records_fd);
+      records_fd = $fopen({case_dir, "/records.txt"}, "w");
+      reset_after = 0;
+      item_cycles_max = 0;
+      item_cycles_min = 0;
+      started = cycle;
+      u_watchdog.arm(cycles_limit, "expected records after the reset");
+      run_script("apb.txt", script);
+      wait_records(started, interrupted);
+    end
+    check_true("every expected record written before the watchdog", !u_watchdog.fired);
+    u_watchdog.disarm();
+
+    // quiet period: no extra record, nothing outstanding
+    wait_cycles(2048);
+    for (int c = 0; c < NumCells; c++) begin
+      if (!records_given[c]) continue;
+      reg_expect(CellBase[c] + RegRringWr, records_expected[c], 32'h0000_FFFF, $sformatf(
+                 "cell %0d RRING_WR at the end", c));
+    end
+    check_equal("AXI reads outstanding at the end", u_mem.reads_outstanding, 0);
+    check_equal("AXI writes outstanding at the end", u_mem.write_count(), 0);
+    if (have_closing) run_script("apb_end.txt", closing);
+    dump_memory({case_dir, "/dump.hex"});
+    dump_registers({case_dir, "/regs.txt"});
+    if (item_cycles_max != 0)
+      $display("item cycles between records: %0d to %0d", item_cycles_min, item_cycles_max);
+    if (log_fd != 0) $fclose(log_fd);
+    if (records_fd != 0) $fclose(records_fd);
+    log_fd = 0;
+    records_fd = 0;
+  endtask
+
+  // registers of the interface specification
+  typedef enum {
+    AccRo,
+    AccRw,
+    AccW1c,
+    AccClear,
+    AccCtrl
+  } access_e;
+
+  typedef struct {
+    string name;
+    logic [11:0] address;
+    access_e access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } reg_t;
+
+  reg_t regs[$];
+
+  function automatic void add_reg(string name, logic [11:0] address, access_e access,
+                                  logic [31:0] reset, logic [31:0] mask);
+    reg_t entry;
+    entry.name = name;
+    entry.address = address;
+    entry.access = access;
+    entry.reset = reset;
+    entry.mask = mask;
+    regs.push_back(entry);
+  endfunction
+
+  function automatic void build_register_map();
+    regs.delete();
+    add_reg("ID", RegId, AccRo, IdValue, 32'h0);
+    for (int c = 0; c < NumCells; c++) begin
+      logic [11:0] b = CellBase[c];
+      string p = $sformatf("cell %0d ", c);
+      add_reg({p, "CTRL"}, b + 12'h00, AccCtrl, 0, 32'h1);
+      add_reg({p, "STATUS"}, b + 12'h04, AccRo, 0, 32'h0);
+      add_reg({p, "IRQ_STATUS"}, b + 12'h08, AccW1c, 0, 32'h0);
+      add_reg({p, "IRQ_ENABLE"}, b + 12'h0C, AccRw, 0, 32'h0000_003F);
+      add_reg({p, "DRING_BASE_LO"}, b + 12'h10, AccRw, 0, 32'hFFFF_FFF0);
+      add_reg({p, "DRING_BASE_HI"}, b + 12'h14, AccRw, 0, 32'h0000_00FF);
+      add_reg({p, "DRING_LOG2"}, b + 12'h18, AccRw, 0, 32'h0000_000F);
+      add_reg({p, "DRING_PROD"}, b + 12'h1C, AccRw, 0, 32'h0000_FFFF);
+      add_reg({p, "DRING_CONS"}, b + 12'h20, AccRo, 0, 32'h0);
+      add_reg({p, "RRING_BASE_LO"}, b + 12'h24, AccRw, 0, 32'hFFFF_FFC0);
+      add_reg({p, "RRING_BASE_HI"}, b + 12'h28, AccRw, 0, 32'h0000_00FF);
+      add_reg({p, "RRING_LOG2"}, b + 12'h2C, AccRw, 0, 32'h0000_000F);
+      add_reg({p, "RRING_WR"}, b + 12'h30, AccRo, 0, 32'h0);
+      add_reg({p, "RRING_RD"}, b + 12'h34, AccRw, 0, 32'h0000_FFFF);
+      add_reg({p, "BUDGET"}, b + 12'h38, AccRw, 32'd80000, 32'h000F_FFFF);
+      add_reg({p, "WEIGHT"}, b + 12'h3C, AccRw, 1, 32'h0000_000F);
+      add_reg({p, "NOISE_FLOOR"}, b + 12'h40, AccRw, 32'h100, 32'hFFFF_FFFF);
+      add_reg({p, "CNT_ITEMS"}, b + 12'h44, AccClear, 0, 32'h0);
+      add_reg({p, "CNT_DROPPED"}, b + 12'h48, AccClear, 0, 32'h0);
+      add_reg({p, "CNT_DESC_ERROR"}, b + 12'h4C, AccClear, 0, 32'h0);
+      add_reg({p, "CNT_ALLOC_ERROR"}, b + 12'h50, AccClear, 0, 32'h0);
+      add_reg({p, "CNT_RD_ERROR"}, b + 12'h54, AccClear, 0, 32'h0);
+      add_reg({p, "CNT_WR_ERROR"}, b + 12'h58, AccClear, 0, 32'h0);
+      add_reg({p, "CNT_RPT_ERROR"}, b + 12'h5C, AccClear, 0, 32'h0);
+      add_reg({p, "CNT_EXPIRED"}, b + 12'h60, AccClear, 0, 32'h0);
+    end
+  endfunction
+
+  task automatic expect_reset_values(string when);
+    foreach (regs[i])
+      reg_expect(regs[i].address, regs[i].reset, 32'hFFFF_FFFF, {regs[i].name, when});
+  endtask
+
+  task automatic wait_ctrl_idle(int cell_id, longint unsigned limit);
+    logic [31:0] data;
+    longint unsigned started = cycle;
+    do begin
+      reg_read(CellBase[cell_id] + RegCtrl, data);
+    end while (data[1] && cycle - started < limit);
+    check_true($sformatf("cell %0d abort done within %0d cycles", cell_id, limit), !data[1]);
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] data;
+    logic [11:0] unlisted[9] = '{
+        12'h004,
+        12'h008,
+        12'h0FC,
+        12'h164,
+        12'h1FC,
+        12'h264,
+        12'h300,
+        12'h800,
+        12'hFFC
+    };
+    logic [11:0] misaligned[6] = '{12'h001, 12'h002, 12'h003, 12'h111, 12'h13E, 12'h203};
+    logic [39:0] ring = 40'h00_0000_4000;
+
+    build_register_map();
+    apply_reset(4);
+    expect_reset_values(" after reset");
+
+    // unlisted and misaligned addresses
+    foreach (unlisted[k]) begin
+      reg_expect(unlisted[k], 0, 32'hFFFF_FFFF, "unlisted");
+      reg_write(unlisted[k], 32'hFFFF_FFFF);
+    end
+    foreach (misaligned[k]) begin
+      reg_expect(misaligned[k], 0, 32'hFFFF_FFFF, "misaligned");
+      reg_write(misaligned[k], 32'hFFFF_FFFF);
+    end
+    expect_reset_values(" after refused writes");
+
+    // read-only registers ignore writes without an error
+    foreach (regs[i]) begin
+      if (regs[i].access != AccRo) continue;
+      reg_write(regs[i].address, ~regs[i].reset);
+      reg_expect(regs[i].address, regs[i].reset, 32'hFFFF_FFFF, {regs[i].name, " after a write"});
+    end
+
+    // read-write fields, reserved bits and byte strobes
+    foreach (regs[i]) begin
+      if (regs[i].access != AccRw) continue;
+      reg_write(regs[i].address, 32'hFFFF_FFFF);
+      reg_expect(regs[i].address, regs[i].mask, 32'hFFFF_FFFF, {regs[i].name, " all ones"});
+      reg_write(regs[i].address, 32'h0);
+      reg_expect(regs[i].address, 0, 32'hFFFF_FFFF, {regs[i].name, " zero"});
+      for (int b = 0; b < 4; b++) begin
+        reg_write(regs[i].address, 32'hA5C3_5A3C, 4'(1 << b));
+        data = 32'hA5C3_5A3C & (32'hFF << (8 * b));
+        reg_expect(regs[i].address, 0, 32'hFFFF_FFFF & ~(32'hFF << (8 * b)), {
+                   regs[i].name, " other bytes"});
+        reg_expect(regs[i].address, data & regs[i].mask, 32'hFF << (8 * b), {
+                   regs[i].name, $sformatf(" byte %0d", b)});
+        reg_write(regs[i].address, 32'h0);
+      end
+      reg_write(regs[i].address, regs[i].reset);
+    end
+    expect_reset_values(" after the read-write sweep");
+
+    // enable with nothing pending: no fetch
+    for (int c = 0; c < NumCells; c++) begin
+      reg_write(CellBase[c] + RegCtrl, 32'h1);
+      reg_expect(CellBase[c] + RegCtrl, 32'h1, 32'hFFFF_FFFF, "enabled");
+      reg_expect(CellBase[c] + RegStatus, 32'h1, 32'hFFFF_FFFF, "enabled");
+      wait_cycles(100);
+      reg_expect(CellBase[c] + RegDringCons, 0, 32'hFFFF_FFFF, "with nothing pending");
+      reg_write(CellBase[c] + RegCtrl, 32'h0);
+      reg_expect(CellBase[c] + RegStatus, 32'h0, 32'hFFFF_FFFF, "disabled");
+    end
+    check_equal("AXI reads with nothing pending", u_axi_chk.ar_total, 0);
+
+    // abort of an idle cell sets abort done, W1C clears it, irq follows the enable
+    reg_write(CellBase[1] + RegIrqEnable, 32'h20);
+    reg_write(CellBase[1] + RegCtrl, 32'h3);
+    wait_ctrl_idle(1, 4096);
+    reg_expect(CellBase[1] + RegCtrl, 0, 32'hFFFF_FFFF, "after the abort");
+    reg_expect(CellBase[1] + RegIrqStatus, 32'h20, 32'hFFFF_FFFF, "abort done");
+    reg_expect(CellBase[0] + RegIrqStatus, 0, 32'hFFFF_FFFF, "other cell");
+    check_equal("irq after the abort", irq, 2'b10);
+    reg_write(CellBase[1] + RegIrqStatus, 32'h1F);
+    reg_expect(CellBase[1] + RegIrqStatus, 32'h20, 32'hFFFF_FFFF, "after writing other bits");
+    reg_write(CellBase[1] + RegIrqStatus, 32'h20);
+    reg_expect(CellBase[1] + RegIrqStatus, 0, 32'hFFFF_FFFF, "after the clear");
+    check_equal("irq after the clear", irq, 2'b00);
+    reg_write(CellBase[1] + RegIrqEnable, 32'h0);
+
+    // an invalid descriptor: error record, counter, consumer index, interrupt
+    for (int w = 0; w < 4; w++) u_mem.write_word(ring + 40'(BeatBytes * w), 128'h0);
+    u_mem.write_word(40'h00_0000_8000, 128'h0);
+    reg_write(CellBase[0] + RegDringBaseLo, 32'h0000_8000);
+    reg_write(CellBase[0] + RegDringLog2, 32'h1);
+    reg_write(CellBase[0] + RegRringBaseLo, ring[31:0]);
+    reg_write(CellBase[0] + RegRringLog2, 32'h2);
+    reg_write(CellBase[0] + RegIrqEnable, 32'h02);
+    reg_write(CellBase[0] + RegDringProd, 32'h1);
+    reg_write(CellBase[0] + RegCtrl, 32'h1);
+    wait_cycles(2000);
+    reg_expect(CellBase[0] + RegDringCons, 1, 32'hFFFF_FFFF, "after the invalid descriptor");
+    reg_expect(CellBase[0] + RegRringWr, 1, 32'hFFFF_FFFF, "after the invalid descriptor");
+    reg_expect(CellBase[0] + RegCntDescError, 1, 32'hFFFF_FFFF, "after the invalid descriptor");
+    reg_expect(CellBase[0] + RegIrqStatus, 32'h02, 32'h0000_003F, "after the invalid descriptor");
+    check_equal("irq after the invalid descriptor", irq, 2'b01);
+    for (int w = 0; w < 4; w++) begin
+      logic [127:0] word = u_mem.read_word(ring + 40'(BeatBytes * w));
+      check_equal($sformatf("descriptor error record word %0d low", w), word[63:0],
+                  w == 0 ? 64'h0100_0000_0003_0000 : 64'h0);
+      check_equal($sformatf("descriptor error record word %0d high", w), word[127:64], 64'h0);
+    end
+
+    // counters clear on any write, whatever its strobes
+    reg_write(CellBase[0] + RegCntDescError, 32'h0, 4'h0);
+    reg_expect(CellBase[0] + RegCntDescError, 0, 32'hFFFF_FFFF, "after the clear");
+    reg_write(CellBase[0] + RegIrqStatus, 32'h3F);
+    check_equal("irq after the clear", irq, 2'b00);
+    reg_write(CellBase[0] + RegCtrl, 32'h0);
+
+    // reset: every register back to its reset value, an access in the first cycle after it
+    apply_reset(3);
+    expect_reset_values(" after the second reset");
+  endtask
+
+  // main
+  initial begin
+    int unsigned ready_percent;
+    int unsigned valid_percent;
+    int unsigned latency;
+    int unsigned interleave;
+
+    #1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "case";
+    if (!$value$plusargs("case_dir=%s", case_dir)) case_dir = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("poll=%d", poll_interval)) poll_interval = 256;
+    if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 0;
+    if (!$value$plusargs("axi_ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("axi_valid=%d", valid_percent)) valid_percent = 80;
+    if (!$value$plusargs("axi_latency=%d", latency)) latency = 100;
+    if (!$value$plusargs("axi_interleave=%d", interleave)) interleave = 1;
+    log_fd = 0;
+    records_fd = 0;
+    aw_number = 0;
+    w_number = 0;
+    cycles_limit = 0;
+    item_cycles_max = 0;
+    item_cycles_min = 0;
+    for (int c = 0; c < NumCells; c++) begin
+      records_expected[c] = 0;
+      records_given[c] = 0;
+      rring_lo[c] = 0;
+      rring_hi[c] = 0;
+      rring_base[c] = 0;
+      rring_log2[c] = 0;
+      prod_cycle[c] = 0;
+      prod_written[c] = 0;
+      records_seen[c] = 0;
+      last_record_cycle[c] = 0;
+    end
+    u_mem.configure(seed, ready_percent, valid_percent, latency);
+    u_mem.set_interleave(interleave != 0);
+    $display("test %s, seed %0d, AXI ready %0d%%, valid %0d%%, latency up to %0d, interleave %0d",
+             test_name, seed, ready_percent, valid_percent, latency, interleave);
+
+    case (test_name)
+      "case":  test_case();
+      "regs":  test_regs();
+      default: check_fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    repeat (10) @(posedge clk);
+    $display("%0d passed, %0d failed", passed_count, failed_count);
+    $finish;
+  end
+
+endmodule
