@@ -4,6 +4,8 @@ include tools/tools.mk
 
 RTL_LIST := rtl/ykp.f
 CHK_LIST := rtl/ykp_chk.f
+UL_RTL_LIST := rtl/ykp_ul.f
+UL_CHK_LIST := rtl/ykp_ul_chk.f
 BUILD := build
 PYTHON ?= python3
 SEED ?= 1
@@ -18,15 +20,20 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall --top-module ykp_top -F $(RTL_LIST)
 	verilator --lint-only -Wall --top-module ykp_top -F $(RTL_LIST) -F $(CHK_LIST)
+	verilator --lint-only -Wall --top-module ykp_ul_top -F $(UL_RTL_LIST)
+	verilator --lint-only -Wall --top-module ykp_ul_top -F $(UL_RTL_LIST) -F $(UL_CHK_LIST)
 
 lint-slang:
 	slang --quiet --top ykp_top -F $(RTL_LIST)
 	slang --quiet --top ykp_top -F $(RTL_LIST) -F $(CHK_LIST)
+	slang --quiet --top ykp_ul_top -F $(UL_RTL_LIST)
+	slang --quiet --top ykp_ul_top -F $(UL_RTL_LIST) -F $(UL_CHK_LIST)
 
 # elab: synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets
 elab:
 	@$(tools_check) || { echo "synthesis tool missing"; exit 1; }
 	$(call elab_check,$(RTL_LIST),ykp_top)
+	$(call elab_check,$(UL_RTL_LIST),ykp_ul_top)
 
 # test: unit and top-level tests in the simulator, one top-level test also under Verilator
 RESULTS := $(BUILD)/results
@@ -41,8 +48,19 @@ TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
 DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half guard_cut far_sidelobe
 ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%) \
-	$(DET_TESTS:%=det_%)
+	$(DET_TESTS:%=det_%) $(UL_ALL_TESTS)
 TOP_SIM = $(call sim_run,dv/tb/tb.f,tb,$(SEED),)
+
+# uplink equalizer: cases of dv/ul/tests/cases against the fixed-point model, and the register test
+UL_TOP_TESTS := ul_regs ul_layers1 ul_layers2 ul_layers3 ul_layers4 ul_spacing6 ul_smooth ul_delay_every_g \
+	ul_hopping ul_shortened ul_extended_cp ul_phase_lists ul_edges ul_occ ul_cross4k ul_two_cells ul_invalid \
+	ul_mu_mimo ul_level_high ul_silent ul_tb_full_band ul_tb_mixed
+UL_SLOW_TESTS := ul_tb_mixed ul_cross4k
+UL_RESET_TESTS := ul_tb_mixed
+UL_VERILATOR_TESTS := ul_layers2
+UL_ALL_TESTS := $(UL_TOP_TESTS) $(UL_SLOW_TESTS:ul_%=ulslow_%) $(UL_RESET_TESTS:ul_%=ulreset_%) \
+	$(UL_VERILATOR_TESTS:ul_%=ulvl_%)
+UL_SIM = $(call sim_unit,dv/ul/tb/tb.f,ykp_ul_tb,$(1),ykp_ul_top,)
 
 test:
 	@$(tools_check) || { echo "simulator missing"; exit 1; }
@@ -75,6 +93,22 @@ $(RESULTS)/vl_%.run:
 # detector corner cases: records against the fixed-point model, detections against the case and the float model
 $(RESULTS)/det_%.run:
 	$(call record,det_$*,$(PYTHON) dv/det_check.py det_$* --seed $(SEED) --sim-cmd "$(TOP_SIM)")
+
+$(RESULTS)/ul_%.run:
+	$(call record,ul_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed $(SEED) --sim-cmd "$(call UL_SIM,$(SEED))")
+
+# memory latency up to 1,000 cycles with heavy backpressure
+$(RESULTS)/ulslow_%.run:
+	$(call record,ulslow_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 5 --tag _slow --plusarg +axi_latency=1000 \
+		--plusarg +axi_ready=30 --plusarg +axi_valid=40 --sim-cmd "$(call UL_SIM,5)")
+
+# reset in mid-traffic, then the whole case again from the first cycle after reset
+$(RESULTS)/ulreset_%.run:
+	$(call record,ulreset_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 3 --tag _reset --plusarg +reset_after=6000 \
+		--sim-cmd "$(call UL_SIM,3)")
+
+$(RESULTS)/ulvl_%.run:
+	$(call record,ulvl_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 2)
 
 # accuracy: measured on the block in the simulator against the floating-point model, fixed seeds, outside CI
 accuracy:
