@@ -51,10 +51,12 @@ ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=res
 	$(DET_TESTS:%=det_%) $(UL_ALL_TESTS)
 TOP_SIM = $(call sim_run,dv/tb/tb.f,tb,$(SEED),)
 
-# uplink equalizer: cases of dv/ul/tests/cases against the fixed-point model, and the register test
+# uplink equalizer: cases of dv/ul/tests/cases against the fixed-point model, the register test, and
+# error and abort tests checked against the interface specification
 UL_TOP_TESTS := ul_regs ul_layers1 ul_layers2 ul_layers3 ul_layers4 ul_spacing6 ul_smooth ul_delay_every_g \
 	ul_hopping ul_shortened ul_extended_cp ul_phase_lists ul_edges ul_occ ul_cross4k ul_two_cells ul_invalid \
-	ul_mu_mimo ul_level_high ul_silent ul_tb_full_band ul_tb_mixed
+	ul_mu_mimo ul_level_high ul_silent ul_tb_full_band ul_tb_mixed \
+	ul_err_grid ul_err_output ul_err_record ul_err_fetch ul_err_table ul_abort
 UL_SLOW_TESTS := ul_tb_mixed ul_cross4k
 UL_RESET_TESTS := ul_tb_mixed
 UL_VERILATOR_TESTS := ul_layers2

@@ -153,6 +153,225 @@ def order_checks(outdir):
     return checks, failures, cycles
 
 
+# error and abort tests: a case played with one fault, checked against the rules of the
+# interface specification rather than the model
+SPEC_TESTS = {
+    "ul_err_grid": {"case": "ul_tb_errors", "fault": "grid_read", "desc": 0, "alloc": 1, "slot": 0},
+    "ul_err_output": {"case": "ul_tb_errors", "fault": "output_write", "desc": 0, "alloc": 1, "slot": 1},
+    "ul_err_record": {"case": "ul_tb_errors", "fault": "record_write", "index": 2},
+    "ul_err_fetch": {"case": "ul_tb_errors", "fault": "descriptor_read", "desc": 1},
+    "ul_err_table": {"case": "ul_tb_errors", "fault": "table_read", "desc": 1},
+    "ul_abort": {"case": "ul_tb_mixed", "fault": "abort", "cell": 0, "after": 15000},
+}
+FAULT_CELL = 0
+REG_OFFSET = {"CTRL": 0x00, "STATUS": 0x04, "IRQ_STATUS": 0x08, "DRING_CONS": 0x20, "RRING_WR": 0x30,
+              "CNT_ITEMS": 0x44, "CNT_DROPPED": 0x48, "CNT_DESC_ERROR": 0x4C, "CNT_ALLOC_ERROR": 0x50,
+              "CNT_RD_ERROR": 0x54, "CNT_WR_ERROR": 0x58, "CNT_RPT_ERROR": 0x5C, "CNT_EXPIRED": 0x60}
+CELL_BASE = (0x100, 0x200)
+
+
+def placed_case(case_path):
+    sys.path.insert(0, MODEL)
+    import ykp_ul_common as common
+    import ykp_ul_gen as gen
+
+    return common, gen.place(common.load_case(case_path))
+
+
+def fault_setup(spec, case_path, outdir):
+    """Run-file lines and plusargs of the fault, and the records each cell must reach."""
+    common, case = placed_case(case_path)
+    cells = {cell["cell"]: cell for cell in case["cells"]}
+    cell = cells[FAULT_CELL]
+    counts = {number: sum(2 * len(desc["allocations"]) + 1 for desc in entry["descriptors"])
+              for number, entry in cells.items()}
+    lines, plusargs = [], []
+    fault = spec["fault"]
+    if fault == "grid_read":
+        desc = cell["descriptors"][spec["desc"]]
+        slot = desc["allocations"][spec["alloc"]]["slots"][spec["slot"]]
+        address = (desc["grid_addr"] + common.dmrs_symbol(desc["cp"] == "extended", spec["slot"]) * desc["stride"]
+                   + 16 * common.RB_SUBCARRIERS * slot["first_rb"])
+        lines.append(f"AXI_READ_ERROR {address:010x} 2")
+    elif fault == "output_write":
+        desc = cell["descriptors"][spec["desc"]]
+        alloc = desc["allocations"][spec["alloc"]]
+        row = common.output_symbol_base(desc["cp"] == "extended", spec["slot"])
+        address = alloc["out_addr"][0] + 4 * row * common.RB_SUBCARRIERS * alloc["num_rb"]
+        lines.append(f"AXI_WRITE_ERROR {address:010x} 2")
+    elif fault == "record_write":
+        lines.append(f"AXI_WRITE_ERROR {cell['rring_base'] + 64 * spec['index']:010x} 2")
+        counts[FAULT_CELL] -= 1
+    elif fault in ("descriptor_read", "table_read"):
+        desc = cell["descriptors"][spec["desc"]]
+        address = cell["dring_base"] + 16 * spec["desc"] if fault == "descriptor_read" else desc["table_addr"]
+        lines.append(f"AXI_READ_ERROR {address:010x} 2")
+        counts[FAULT_CELL] = sum(2 * len(entry["allocations"]) + 1 for entry in cell["descriptors"][:spec["desc"]])
+    elif fault == "abort":
+        plusargs += [f"+abort_cell={spec['cell']}", f"+abort_after={spec['after']}"]
+    run_path = os.path.join(outdir, "run.txt")
+    with open(run_path) as handle:
+        kept = [line for line in handle.read().splitlines() if not line.startswith("RECORDS")]
+    kept += [f"RECORDS {number} {count}" for number, count in sorted(counts.items())]
+    with open(run_path, "w") as handle:
+        handle.write("\n".join(kept + lines) + "\n")
+    return case, plusargs
+
+
+def read_records(outdir):
+    """Record writes in response order: (cell, address, error, fields of word 0)."""
+    records = []
+    with open(os.path.join(outdir, "records.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            error = words[0] == "E"
+            if error:
+                words = words[1:]
+            word0 = int(words[2], 16)
+            records.append({"cell": int(words[0]), "address": int(words[1], 16), "error": error,
+                            "seq": word0 & 0xFFFF, "type": (word0 >> 16) & 0xFF, "overflow": (word0 >> 24) & 1,
+                            "tag": (word0 >> 32) & 0xFFFF, "alloc": (word0 >> 48) & 0xF, "slot": (word0 >> 52) & 1,
+                            "status": (word0 >> 56) & 0xFF, "counts": [(word0 >> (64 + 8 * k)) & 0xFF for k in range(4)],
+                            "index": (word0 >> 96) & 0xFFFF, "words": [int(word, 16) for word in words[2:6]]})
+    return records
+
+
+def read_regs(outdir):
+    regs = {}
+    with open(os.path.join(outdir, "regs.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2:
+                regs[int(words[0], 16)] = int(words[1], 16)
+    return regs
+
+
+def spec_checks(spec, case, outdir):
+    """Checks of a fault test from the interface specification. Returns (checks, failures)."""
+    failures = []
+    checks = [0]
+
+    def expect(what, observed, expected):
+        checks[0] += 1
+        if observed != expected:
+            failures.append(f"{what}: expected {expected}, observed {observed}")
+
+    if not os.path.exists(os.path.join(outdir, "records.txt")) or not os.path.exists(os.path.join(outdir, "regs.txt")):
+        return 0, ["the testbench wrote no records.txt or regs.txt"]
+    records = read_records(outdir)
+    regs = read_regs(outdir)
+
+    def reg(cell, name):
+        return regs.get(CELL_BASE[cell] + REG_OFFSET[name], -1)
+
+    fault = spec["fault"]
+    for cell in case["cells"]:
+        number = cell["cell"]
+        written = [record for record in records if record["cell"] == number and not record["error"]]
+        failed = [record for record in records if record["cell"] == number and record["error"]]
+        descs = cell["descriptors"]
+        faulty = number == FAULT_CELL and fault != "abort" or fault == "abort" and number == spec["cell"]
+
+        # sequence numbers rise by one, except past a lost record; a record rewritten after a
+        # failed one counts once
+        latest = {record["seq"]: record for record in written}
+        own = [latest[sequence] for sequence in sorted(latest)]
+        sequences = [record["seq"] for record in own]
+        lost = []
+        if fault == "record_write" and number == FAULT_CELL:
+            expect(f"cell {number} record writes answered with an error", len(failed), 1)
+            lost = [spec["index"]]
+        else:
+            expect(f"cell {number} records written twice", len(written), len(own))
+        expected_sequences = [value for value in range(len(own) + len(lost)) if value not in lost]
+        expect(f"cell {number} sequence numbers", sequences, expected_sequences)
+        expect(f"cell {number} overflow flags", sum(record["overflow"] for record in own), 0)
+
+        # records per descriptor in order: items, then the summary
+        position = 0
+        held = len(descs)
+        if faulty and fault in ("descriptor_read", "table_read"):
+            held = spec["desc"]
+        for index, desc in enumerate(descs[:held]):
+            allocations = len(desc["allocations"])
+            items = []
+            while position < len(own) and own[position]["type"] == 1:
+                items.append(own[position])
+                position += 1
+            summary = own[position] if position < len(own) else None
+            position += 1
+            if summary is None or summary["type"] != 2:
+                failures.append(f"cell {number} descriptor {index}: no summary after its item records")
+                checks[0] += 1
+                break
+            expect(f"cell {number} descriptor {index} summary tag", summary["tag"], desc["tag"])
+            expect(f"cell {number} descriptor {index} summary index", summary["index"], index)
+            expect(f"cell {number} descriptor {index} summary counts add up", sum(summary["counts"]), 2 * allocations)
+            aborted = bool(summary["status"] & 0x10)
+            if fault == "abort" and faulty:
+                expect(f"cell {number} descriptor {index} summary status", summary["status"] & ~0x10, 0)
+                for item in items:
+                    expect(f"cell {number} descriptor {index} item {item['alloc']}/{item['slot']} status",
+                           item["status"] & ~0x10, 0)
+                if not aborted:
+                    expect(f"cell {number} descriptor {index} item records", len(items), 2 * allocations)
+                continue
+            expect(f"cell {number} descriptor {index} summary status", summary["status"], 0)
+            expect(f"cell {number} descriptor {index} summary processed", summary["counts"][0], 2 * allocations)
+            expect(f"cell {number} descriptor {index} item order", [(item["alloc"], item["slot"]) for item in items],
+                   [(alloc, slot) for alloc in range(allocations) for slot in (0, 1)])
+            for item in items:
+                status = 0
+                if faulty and index == spec.get("desc") and item["alloc"] == spec.get("alloc") \
+                        and item["slot"] == spec.get("slot"):
+                    status = {"grid_read": 0x02, "output_write": 0x04}[fault]
+                expect(f"cell {number} descriptor {index} item {item['alloc']}/{item['slot']} status",
+                       item["status"], status)
+                expect(f"cell {number} descriptor {index} item {item['alloc']}/{item['slot']} tag",
+                       item["tag"], desc["tag"])
+        expect(f"cell {number} records beyond its descriptors", len(own) - position, 0)
+
+        # registers
+        irq = reg(number, "IRQ_STATUS")
+        if not faulty:
+            expect(f"cell {number} IRQ_STATUS", irq, 0x01)
+            expect(f"cell {number} STATUS", reg(number, "STATUS"), 0x01)
+            continue
+        items_total = sum(2 * len(desc["allocations"]) for desc in descs)
+        if fault == "grid_read":
+            expect("CNT_RD_ERROR", reg(number, "CNT_RD_ERROR"), 1)
+            expect("CNT_ITEMS", reg(number, "CNT_ITEMS"), items_total)
+            expect("IRQ_STATUS", irq, 0x03)
+        elif fault == "output_write":
+            expect("CNT_WR_ERROR", reg(number, "CNT_WR_ERROR"), 1)
+            expect("CNT_ITEMS", reg(number, "CNT_ITEMS"), items_total)
+            expect("IRQ_STATUS", irq, 0x03)
+        elif fault == "record_write":
+            expect("CNT_RPT_ERROR", reg(number, "CNT_RPT_ERROR"), 1)
+            expect("STATUS", reg(number, "STATUS"), 0x09)
+            expect("IRQ_STATUS", irq, 0x09)
+            expect("RRING_WR", reg(number, "RRING_WR"), len(own))
+            # slots below RRING_WR hold the records in rising sequence order
+            ring = [record for record in own if record["address"] >= cell["rring_base"]]
+            final = {}
+            for record in ring:
+                final[(record["address"] - cell["rring_base"]) // 64] = record["seq"]
+            expect("ring slots after the rewrite", [final.get(slot) for slot in range(len(own))],
+                   [slot if slot < spec["index"] else slot + 1 for slot in range(len(own))])
+        elif fault in ("descriptor_read", "table_read"):
+            expect("CTRL", reg(number, "CTRL"), 0)
+            expect("STATUS", reg(number, "STATUS") & 0x0F, 0x04)
+            expect("IRQ_STATUS", irq & 0x04, 0x04)
+            expect("DRING_CONS", reg(number, "DRING_CONS"), spec["desc"])
+        elif fault == "abort":
+            expect("CTRL", reg(number, "CTRL"), 0)
+            expect("STATUS", reg(number, "STATUS") & 0x03, 0)
+            expect("IRQ_STATUS abort done", irq & 0x20, 0x20)
+    return checks[0], failures
+
+
 def simulate(args, label, outdir, plusargs):
     if args.sim_cmd:
         command = args.sim_cmd + " " + " ".join(shlex.quote(word) for word in plusargs)
@@ -187,7 +406,19 @@ def main(argv=None):
 
     plusargs = [f"+seed={args.seed}"]
     is_case = args.test not in DIRECTED
-    if is_case:
+    spec = SPEC_TESTS.get(args.test)
+    if spec is not None:
+        case_path = os.path.join(CASES, spec["case"] + ".json")
+        code, text = run([sys.executable, GENERATOR, case_path, outdir, "--no-expected"],
+                         log=os.path.join(outdir, "gen.log"))
+        if code != 0 or not os.path.exists(os.path.join(outdir, "run.txt")):
+            print(text[-4000:])
+            print(f"{label}: FAIL (generation)")
+            print("0 passed, 1 failed")
+            return 1
+        case, extra = fault_setup(spec, case_path, outdir)
+        plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"] + extra
+    elif is_case:
         case_path = os.path.join(CASES, args.test + ".json")
         if not os.path.exists(case_path):
             print(f"no case {os.path.relpath(case_path, ROOT)}")
@@ -225,7 +456,14 @@ def main(argv=None):
         print(f"{label}: testbench {closing[0]} checks passed, {closing[1]} failed, {reported} errors reported, "
               f"exit code {code}")
 
-    if is_case:
+    if spec is not None:
+        checks, failures = spec_checks(spec, case, outdir)
+        for line in failures[:80]:
+            print(f"spec: {line}")
+        print(f"{label}: {checks} checks from the interface specification, {len(failures)} failed")
+        if failures or checks == 0:
+            ok = False
+    elif is_case:
         # model comparison
         if not os.path.exists(CHECKER):
             print(f"{label}: no checker {os.path.relpath(CHECKER, ROOT)}, the outputs are not compared")

@@ -322,6 +322,23 @@ module ykp_ul_tb;
   longint unsigned item_cycles_max;
   longint unsigned item_cycles_min;
 
+  // last AXI response of each cell, the cell taken from one address bit of the case's memory map
+  int unsigned owner_bit;
+  longint unsigned last_response[NumCells];
+  int read_owner[2][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_owner[0].delete();
+      read_owner[1].delete();
+    end else begin
+      if (axi_rvalid && axi_rready && axi_rlast && read_owner[axi_rid].size() != 0)
+        last_response[read_owner[axi_rid].pop_front()] = cycle;
+      if (axi_arvalid && axi_arready) read_owner[axi_arid].push_back(int'(axi_araddr[owner_bit]));
+      if (axi_bvalid && axi_bready) last_response[axi_bid] = cycle;
+    end
+  end
+
   function automatic bit in_ring(int cell_id, logic [39:0] address);
     longint unsigned size = longint'(RecBytes) << (rring_log2[cell_id] > 12 ? 12 : rring_log2[cell_id]);
     return address >= rring_base[cell_id] && address < rring_base[cell_id] + size;
@@ -753,6 +770,43 @@ module ykp_ul_tb;
     end
   endtask
 
+  // abort of one cell in mid-traffic, while the other runs on
+  int abort_cell;
+  longint unsigned abort_after;
+  bit abort_running;
+
+  task automatic abort_thread(longint unsigned started);
+    logic [31:0] data;
+    longint unsigned written;
+    longint unsigned done;
+    longint unsigned latest;
+    abort_running = 1;
+    while (cycle - started < abort_after) @(posedge clk);
+    reg_write(CellBase[abort_cell] + RegCtrl, 32'h2);
+    written = cycle;
+    $display("[%0d] cell %0d abort written, %0d records so far", cycle, abort_cell,
+             records_seen[abort_cell]);
+    reg_write(CellBase[abort_cell] + RegCtrl, 32'h1);
+    do begin
+      wait_cycles(16);
+      reg_read(CellBase[abort_cell] + RegCtrl, data);
+    end while (data[1] && cycle - written < 200000);
+    done   = cycle;
+    latest = last_response[abort_cell] > written ? last_response[abort_cell] : written;
+    $display(
+        "[%0d] cell %0d abort seen done, %0d cycles after the abort write, %0d after the cell's last AXI response",
+        cycle, abort_cell, done - written, done - last_response[abort_cell]);
+    check_equal($sformatf("cell %0d CTRL after the abort", abort_cell), data, 0);
+    check_true($sformatf(
+               "cell %0d abort done within 4,096 cycles of the later of its write and the last response (%0d)",
+               abort_cell,
+               done - latest
+               ), done - latest <= 4096 + 32);
+    reg_expect(CellBase[abort_cell] + RegStatus, 0, 32'h0000_0003, "after the abort");
+    reg_expect(CellBase[abort_cell] + RegIrqStatus, 32'h20, 32'h0000_0020, "abort done");
+    abort_running = 0;
+  endtask
+
   task automatic test_case();
     cmd_t script[$];
     cmd_t closing[$];
@@ -780,7 +834,15 @@ module ykp_ul_tb;
     started = cycle;
     u_watchdog.arm(cycles_limit, "expected records");
     run_script("apb.txt", script);
+    if (abort_cell >= 0) begin
+      records_given[abort_cell] = 0;
+      fork
+        abort_thread(started);
+      join_none
+      #1;
+    end
     wait_records(started, interrupted);
+    while (abort_running && !u_watchdog.fired) @(posedge clk);
 
     // reset in mid-traffic, then the whole case again from a fresh memory image
     if (interrupted) begin
@@ -1043,6 +1105,10 @@ module ykp_ul_tb;
     if (!$value$plusargs("axi_valid=%d", valid_percent)) valid_percent = 80;
     if (!$value$plusargs("axi_latency=%d", latency)) latency = 100;
     if (!$value$plusargs("axi_interleave=%d", interleave)) interleave = 1;
+    if (!$value$plusargs("abort_cell=%d", abort_cell)) abort_cell = -1;
+    if (!$value$plusargs("abort_after=%d", abort_after)) abort_after = 20000;
+    if (!$value$plusargs("owner_bit=%d", owner_bit)) owner_bit = 27;
+    abort_running = 0;
     log_fd = 0;
     records_fd = 0;
     aw_number = 0;
@@ -1061,6 +1127,7 @@ module ykp_ul_tb;
       prod_written[c] = 0;
       records_seen[c] = 0;
       last_record_cycle[c] = 0;
+      last_response[c] = 0;
     end
     u_mem.configure(seed, ready_percent, valid_percent, latency);
     u_mem.set_interleave(interleave != 0);
