@@ -60,8 +60,9 @@ UL_TOP_TESTS := ul_regs ul_layers1 ul_layers2 ul_layers3 ul_layers4 ul_spacing6 
 UL_SLOW_TESTS := ul_tb_mixed ul_cross4k
 UL_RESET_TESTS := ul_tb_mixed
 UL_VERILATOR_TESTS := ul_layers2
+UL_COST_TESTS := ul_tb_full_band ul_tb_small_items
 UL_ALL_TESTS := $(UL_TOP_TESTS) $(UL_SLOW_TESTS:ul_%=ulslow_%) $(UL_RESET_TESTS:ul_%=ulreset_%) \
-	$(UL_VERILATOR_TESTS:ul_%=ulvl_%)
+	$(UL_VERILATOR_TESTS:ul_%=ulvl_%) $(UL_COST_TESTS:ul_%=ulcost_%)
 UL_SIM = $(call sim_unit,dv/ul/tb/tb.f,ykp_ul_tb,$(1),ykp_ul_top,)
 
 test:
@@ -102,7 +103,12 @@ $(RESULTS)/ul_%.run:
 # memory latency up to 1,000 cycles with heavy backpressure
 $(RESULTS)/ulslow_%.run:
 	$(call record,ulslow_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 5 --tag _slow --plusarg +axi_latency=1000 \
-		--plusarg +axi_ready=30 --plusarg +axi_valid=40 --sim-cmd "$(call UL_SIM,5)")
+		--plusarg +axi_ready=30 --plusarg +axi_valid=40 --plusarg +cycles_percent=300 --sim-cmd "$(call UL_SIM,5)")
+
+# per-item cost over the read beats, one cell, memory latency up to 100 cycles and no backpressure
+$(RESULTS)/ulcost_%.run:
+	$(call record,ulcost_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 4 --tag _cost --fixed-cost --plusarg +axi_latency=100 \
+		--plusarg +axi_ready=100 --plusarg +axi_valid=100 --plusarg +axi_interleave=0 --sim-cmd "$(call UL_SIM,4)")
 
 # reset in mid-traffic, then the whole case again from the first cycle after reset
 $(RESULTS)/ulreset_%.run:

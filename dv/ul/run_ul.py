@@ -106,8 +106,17 @@ def order_checks(outdir):
                 return cell
         return None
 
+    # subcarriers and data rows of every item, for the read beats it costs
+    shape = {}
+    for region in regions:
+        rows = region["bytes"] // (4 * region["m"])
+        first = 5 if region["ext_cp"] else 6
+        for slot, count in ((0, first), (1, rows - first)):
+            shape[(region["cell"], region["desc"], region["alloc"], slot)] = (region["m"], count)
+
     # last output response per (cell, descriptor, allocation, slot)
     last_response = {}
+    previous = {}
     record_issue = {}
     descriptor = {cell: 0 for cell in rings}
     cycles = []
@@ -146,10 +155,17 @@ def order_checks(outdir):
                 elif key in last_response and last_response[key] >= issued:
                     failures.append(f"cell {cell} allocation {alloc} slot {slot}: record issued at cycle {issued}, "
                                     f"an output write answered at cycle {last_response[key]}")
-                cycles.append(f"cell {cell} descriptor {descriptor[cell]} allocation {alloc} slot {slot}: "
-                              f"{since} cycles from DRING_PROD")
+                step = cycle - previous[cell] if cell in previous else None
+                m, rows = shape.get(key, (0, 0))
+                beats = 3 * m + rows * m
+                line = (f"cell {cell} descriptor {descriptor[cell]} allocation {alloc} slot {slot}: "
+                        f"{since} cycles from DRING_PROD")
+                if step is not None:
+                    line += f", {step} since the previous record, {beats} read beats, {step - beats} over them"
+                cycles.append((line, m // 12, step, beats))
             else:
                 descriptor[cell] += 1
+            previous[cell] = cycle
     return checks, failures, cycles
 
 
@@ -393,6 +409,7 @@ def main(argv=None):
     parser.add_argument("--sim-cmd", default="", help="simulator command; Verilator when empty")
     parser.add_argument("--plusarg", action="append", default=[], help="extra plusarg, such as +axi_latency=1000")
     parser.add_argument("--tag", default="", help="suffix of the run folder")
+    parser.add_argument("--fixed-cost", action="store_true", help="check the per-item cost over the read beats")
     parser.add_argument("--filelist", default=os.path.join("dv", "ul", "tb", "tb.f"), help="file list for Verilator")
     parser.add_argument("--build", default=os.path.join("build", "ul"), help="folder for the runs and the Verilator build")
     args = parser.parse_args(argv)
@@ -484,8 +501,19 @@ def main(argv=None):
         checks, failures, cycles = order_checks(outdir)
         for line in failures[:50]:
             print(f"order: {line}")
-        for line in cycles:
+        for line, _, _, _ in cycles:
             print(f"item {line}")
+        if args.fixed_cost:
+            # the per-item budget over the reads: 600 cycles for a full-band item and 300 for a small
+            # one; items of other sizes and the first of a cell are only reported
+            for line, num_rb, step, beats in cycles:
+                limit = 600 if num_rb == 100 else 300 if 0 < num_rb <= 24 else None
+                if limit is None or step is None:
+                    continue
+                checks += 1
+                if step - beats > limit:
+                    failures.append(f"fixed cost over {limit} cycles: {line}")
+                    print(f"order: fixed cost over {limit} cycles: {line}")
         print(f"{label}: {checks} write and record ordering checks, {len(failures)} failed")
         if failures or checks == 0:
             ok = False

@@ -771,6 +771,7 @@ module ykp_ul_tb;
   endtask
 
   // abort of one cell in mid-traffic, while the other runs on
+  int unsigned cycles_percent;
   int abort_cell;
   longint unsigned abort_after;
   bit abort_running;
@@ -821,6 +822,7 @@ module ykp_ul_tb;
       return;
     end
     if (!load_run({case_dir, "/run.txt"})) return;
+    cycles_limit = cycles_limit * cycles_percent / 100;
     if (!load_script({case_dir, "/apb.txt"}, script)) return;
     have_closing = file_exists({case_dir, "/apb_end.txt"});
     if (have_closing && !load_script({case_dir, "/apb_end.txt"}, closing)) return;
@@ -1108,6 +1110,7 @@ module ykp_ul_tb;
     if (!$value$plusargs("abort_cell=%d", abort_cell)) abort_cell = -1;
     if (!$value$plusargs("abort_after=%d", abort_after)) abort_after = 20000;
     if (!$value$plusargs("owner_bit=%d", owner_bit)) owner_bit = 27;
+    if (!$value$plusargs("cycles_percent=%d", cycles_percent)) cycles_percent = 100;
     abort_running = 0;
     log_fd = 0;
     records_fd = 0;
