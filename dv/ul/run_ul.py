@@ -74,6 +74,8 @@ def read_log(outdir):
                 events.clear()
             elif words[0] == "AW":
                 events.append(("AW", int(words[1]), int(words[2], 16), int(words[3]), int(words[4])))
+            elif words[0] == "AR":
+                events.append(("AR", int(words[1]), int(words[2], 16), int(words[3]), int(words[4])))
             elif words[0] == "B":
                 events.append(("B", int(words[1]), int(words[2], 16), int(words[3]), int(words[4]), int(words[5])))
             elif words[0] == "RECORD":
@@ -388,6 +390,72 @@ def spec_checks(spec, case, outdir):
     return checks[0], failures
 
 
+def read_checks(case_path, outdir):
+    """Every word of the grid, descriptor ring and allocation tables is read as often as the
+    interface specification says: each item's DMRS three times and its data once, each descriptor
+    and each valid descriptor's table once, in grid bursts that stay within one chunk."""
+    events = read_log(outdir)
+    if events is None:
+        return 0, ["no axi_log.txt from the testbench"]
+    common, case = placed_case(case_path)
+    import ykp_ul_records as records
+
+    expected = {}
+    chunks = {}
+
+    def add(address, count, chunk=None):
+        expected[address] = expected.get(address, 0) + count
+        if chunk is not None:
+            chunks[address] = chunk
+
+    for cell in case["cells"]:
+        if not cell["enable"]:
+            continue
+        size = 1 << cell["dring_log2"]
+        for number, desc in enumerate(cell["descriptors"]):
+            add(cell["dring_base"] + 16 * (number % size), 1)
+            if not records.descriptor_valid(desc):
+                continue
+            for index in range(len(desc["allocations"])):
+                for word in range(4):
+                    add(desc["table_addr"] + 64 * index + 16 * word, 1)
+            ext_cp = desc["cp"] == "extended"
+            for index, alloc in enumerate(desc["allocations"]):
+                if not records.allocation_valid(alloc):
+                    continue
+                m = common.RB_SUBCARRIERS * alloc["num_rb"]
+                for slot in (0, 1):
+                    first = common.RB_SUBCARRIERS * alloc["slots"][slot]["first_rb"]
+                    symbols = [(common.dmrs_symbol(ext_cp, slot), 3)]
+                    symbols += [(common.data_symbol(ext_cp, slot, row), 1)
+                                for row in range(common.data_symbol_count(ext_cp, alloc["shortened"], slot))]
+                    for symbol, count in symbols:
+                        base = desc["grid_addr"] + symbol * desc["stride"] + 16 * first
+                        for k in range(m):
+                            add(base + 16 * k, count, (base, k // common.CHUNK_SUBCARRIERS))
+    observed = {}
+    failures = []
+    checks = 0
+    for event in events:
+        if event[0] != "AR":
+            continue
+        _, ident, address, beats, _ = event
+        checks += 1
+        if ident == 0 and address in chunks and address + 16 * (beats - 1) in chunks \
+                and chunks[address] != chunks[address + 16 * (beats - 1)]:
+            failures.append(f"grid read of {beats} beats at 0x{address:010x} crosses a chunk boundary")
+        for beat in range(beats):
+            word = address + 16 * beat
+            observed[word] = observed.get(word, 0) + 1
+    wrong = sorted(word for word in set(expected) | set(observed) if expected.get(word, 0) != observed.get(word, 0))
+    checks += len(expected)
+    for word in wrong[:20]:
+        failures.append(f"word 0x{word:010x} read {observed.get(word, 0)} times, expected {expected.get(word, 0)}")
+    if len(wrong) > 20:
+        failures.append(f"{len(wrong) - 20} more words read a wrong number of times")
+    return checks, failures
+
+
 def simulate(args, label, outdir, plusargs):
     if args.sim_cmd:
         command = args.sim_cmd + " " + " ".join(shlex.quote(word) for word in plusargs)
@@ -499,6 +567,10 @@ def main(argv=None):
 
         # ordering of records after their outputs, and stray writes
         checks, failures, cycles = order_checks(outdir)
+        if not any(word.startswith("+reset_after") for word in plusargs):
+            read_count, read_failures = read_checks(case_path, outdir)
+            checks += read_count
+            failures += read_failures
         for line in failures[:50]:
             print(f"order: {line}")
         for line, _, _, _ in cycles:

@@ -334,7 +334,13 @@ module ykp_ul_tb;
     end else begin
       if (axi_rvalid && axi_rready && axi_rlast && read_owner[axi_rid].size() != 0)
         last_response[read_owner[axi_rid].pop_front()] = cycle;
-      if (axi_arvalid && axi_arready) read_owner[axi_arid].push_back(int'(axi_araddr[owner_bit]));
+      if (axi_arvalid && axi_arready) begin
+        read_owner[axi_arid].push_back(int'(axi_araddr[owner_bit]));
+        if (log_fd != 0)
+          $fdisplay(
+              log_fd, "AR %0d %010h %0d %0d", axi_arid, axi_araddr, int'(axi_arlen) + 1, cycle
+          );
+      end
       if (axi_bvalid && axi_bready) last_response[axi_bid] = cycle;
     end
   end
@@ -729,6 +735,15 @@ module ykp_ul_tb;
     if (fd == 0) begin
       check_fail($sformatf("cannot write %s", path));
       return;
+    end
+    for (int c = 0; c < NumCells; c++) begin
+      logic [31:0] status;
+      logic [31:0] enable;
+      reg_read(CellBase[c] + RegIrqStatus, status);
+      reg_read(CellBase[c] + RegIrqEnable, enable);
+      check_equal($sformatf(
+                  "cell %0d irq against IRQ_STATUS 0x%02h and IRQ_ENABLE 0x%02h", c, status, enable
+                  ), irq[c], |(status & enable));
     end
     reg_read(RegId, data);
     $fdisplay(fd, "%03h %08h", RegId, data);
