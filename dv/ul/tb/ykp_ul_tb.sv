@@ -406,7 +406,8 @@ module ykp_ul_tb;
                          owner
                          ));
             end
-            if (axi_bresp == 2'b00) note_record(owner, burst.address);
+            if (axi_bresp == 2'b00 && write_data.exists(burst.number))
+              note_record(owner, burst.address, write_data[burst.number][0]);
             if (records_fd != 0) begin
               $fwrite(records_fd, "%s%0d %010h", axi_bresp == 2'b00 ? "" : "E ", axi_bid,
                       burst.address);
@@ -424,13 +425,10 @@ module ykp_ul_tb;
     end
   end
 
-  // the memory holds the record once its response is raised
-  function automatic void note_record(int cell_id, logic [39:0] address);
-    logic [127:0] word0;
+  function automatic void note_record(int cell_id, logic [39:0] address, logic [127:0] word0);
     longint unsigned since;
     longint unsigned step;
     int unsigned kind;
-    word0 = u_mem.read_word(address);
     kind  = word0[23:16];
     since = prod_written[cell_id] ? cycle - prod_cycle[cell_id] : 0;
     step  = records_seen[cell_id] == 0 ? since : cycle - last_record_cycle[cell_id];
