@@ -8,6 +8,440 @@ import ykp_ul_records as records
 FULL = (1 << 128) - 1
 
 
+# integer operators
+
+def as_int(values):
+    return np.asarray(values, dtype=np.int64)
+
+
+def rnd(values, shift):
+    """Rounding to nearest, ties up, by an arithmetic right shift of `shift`; a left shift for shift <= 0."""
+    values = as_int(values)
+    shift = as_int(shift)
+    right = np.maximum(shift, 0)
+    left = np.maximum(-shift, 0)
+    return ((values + ((np.int64(1) << right) >> 1)) >> right) << left
+
+
+def bits(values):
+    values = as_int(values)
+    magnitude = np.where(values >= 0, values, -values - 1)
+    count = np.zeros(magnitude.shape, dtype=np.int64)
+    for position in range(63):
+        count += (magnitude >> position) > 0
+    return count
+
+
+def sat(values, width):
+    return np.clip(as_int(values), -(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+def cmul(first, second):
+    """Exact complex product of (re, im) pairs."""
+    return first[0] * second[0] - first[1] * second[1], first[0] * second[1] + first[1] * second[0]
+
+
+def conj(value):
+    return value[0], -value[1]
+
+
+def cadd(first, second):
+    return first[0] + second[0], first[1] + second[1]
+
+
+def csub(first, second):
+    return first[0] - second[0], first[1] - second[1]
+
+
+def cmap(function, value, *args):
+    return function(value[0], *args), function(value[1], *args)
+
+
+def round_half_away(values):
+    values = np.asarray(values, dtype=np.float64)
+    return (np.sign(values) * np.floor(np.abs(values) + 0.5)).astype(np.int64)
+
+
+# reference generator
+
+REF_TABLE = round_half_away(16384.0 * np.sin(np.pi * np.arange(1025) / 2048.0))
+
+
+def fold(table, index):
+    """Quarter-wave table folded onto a sine of 4,096 steps per turn."""
+    index = as_int(index) % 4096
+    quadrant = index // 1024
+    return np.select([quadrant == 0, quadrant == 1, quadrant == 2],
+                     [table[index % 4096 & 1023], table[(2048 - index) % 1025], -table[(index - 2048) % 1025]],
+                     -table[(4096 - index) % 1025])
+
+
+def reference(item):
+    """r(k) of an item as (I, Q) int arrays, 1.0 = 16384."""
+    m = common.RB_SUBCARRIERS * item["num_rb"]
+    k = np.arange(m, dtype=np.int64)
+    if item["num_rb"] >= 3:
+        nzc, root = item["nzc"], item["root"]
+        index = k % nzc
+        residue = (root * index * (index + 1) // 2) % nzc
+        reciprocal = (1 << 28) // nzc
+        fraction = (residue * reciprocal) >> 12
+        j = (4096 - ((fraction + 8) >> 4)) % 4096
+    else:
+        codes = np.array(item["phase_list"][:m], dtype=np.int64)
+        j = (512 * (2 * codes - 3)) % 4096
+    return fold(REF_TABLE, j + 1024), fold(REF_TABLE, j)
+
+
+# channel estimator
+
+# (c0, s_G, kappa_G) per spacing
+SPACING = {1: (0, 0, 1.0), 2: (0, 2, 1.0), 3: (1, 3, 9.0 / 8.0), 4: (1, 4, 1.0), 6: (2, 5, 9.0 / 8.0)}
+SQRT3 = 56756
+CORDIC_STEPS = 22
+
+
+def table_round(value):
+    return int(np.sign(value) * np.floor(abs(value) + 0.5))
+
+
+def cordic_tables(spacing):
+    half = table_round(2.0**27 / spacing)
+    angles = [table_round(2.0**28 * np.arctan(2.0**-index) / (2 * np.pi * spacing)) for index in range(CORDIC_STEPS)]
+    return half, angles
+
+
+def smoothing_reciprocals(spacing):
+    kappa = SPACING[spacing][2]
+    second = [0] + [table_round(2.0**15 / count) for count in range(1, 16)]
+    third = [0] + [table_round(2.0**15 / (kappa * count)) for count in range(1, 16)]
+    return np.array(second, dtype=np.int64), np.array(third, dtype=np.int64)
+
+
+def window_correction(spacing, count, neighbours):
+    kappa = SPACING[spacing][2]
+    tau = (2.0 * spacing**2 + 1) / (3.0 * spacing**3)
+    rho = (spacing**2 - 1.0) / (2.0 * (2.0 * spacing**2 + 1))
+    q = 1 - 1.0 / count - 2 * neighbours * rho / count + 2 * (count - 1) * rho / count**2
+    return table_round(2.0**12 * 16 * kappa**2 * tau * q)
+
+
+def times_sqrt3(values):
+    return rnd(values * SQRT3, 15)
+
+
+def shift_rotate(x, y, m):
+    """z·exp(-j·pi·m/6) in quarter LSB, from the estimator's table."""
+    hx, hy = times_sqrt3(x), times_sqrt3(y)
+    table = [
+        (2 * x, 2 * y), (hx + y, hy - x), (x + hy, y - hx), (2 * y, -2 * x), (-x + hy, -y - hx), (-hx + y, -hy - x),
+        (-2 * x, -2 * y), (-hx - y, -hy + x), (-x - hy, -y + hx), (-2 * y, 2 * x), (x - hy, y + hx), (hx - y, hy + x),
+    ]
+    real = np.zeros_like(x)
+    imag = np.zeros_like(x)
+    for index, (first, second) in enumerate(table):
+        chosen = m == index
+        real = np.where(chosen, first, real)
+        imag = np.where(chosen, second, imag)
+    return real, imag
+
+
+def cordic_step(correlation, spacing):
+    """Slope per subcarrier in 2^-24 turn, as a signed 24-bit value, from the pass 1 correlation."""
+    real, imag = int(correlation[0]), int(correlation[1])
+    shift = 0
+    while not (-(1 << 22) <= (real >> shift) < (1 << 22) and -(1 << 22) <= (imag >> shift) < (1 << 22)):
+        shift += 1
+    x, y = real >> shift, imag >> shift
+    if x == 0 and y == 0:
+        return 0
+    half, angles = cordic_tables(spacing)
+    angle = 0
+    if x < 0:
+        angle = half if y >= 0 else -half
+        x, y = -x, -y
+    for index in range(CORDIC_STEPS):
+        if y >= 0:
+            x, y, angle = x + (y >> index), y - (x >> index), angle + angles[index]
+        else:
+            x, y, angle = x - (y >> index), y + (x >> index), angle - angles[index]
+    return signed24(int(rnd(angle, 4)))
+
+
+def signed24(value):
+    value &= (1 << 24) - 1
+    return value - (1 << 24) if value & (1 << 23) else value
+
+
+def despread(item, v_re, v_im):
+    """P [group] of one layer and antenna from v [M]."""
+    m = v_re.size
+    spacing = item["spacing"]
+    c0, s_g, _ = SPACING[spacing]
+    groups = m // spacing
+    centre = np.arange(groups) * spacing + c0
+    inner = (centre >= spacing - 1) & (centre + spacing - 1 <= m - 1)
+    total_re = np.zeros(groups, dtype=np.int64)
+    total_im = np.zeros(groups, dtype=np.int64)
+    for offset in range(-(spacing - 1), spacing):
+        index = np.clip(centre + offset, 0, m - 1)
+        weight = spacing - abs(offset)
+        total_re += np.where(inner, weight * v_re[index], 0)
+        total_im += np.where(inner, weight * v_im[index], 0)
+    own_re = spacing * v_re.reshape(groups, spacing).sum(axis=1)
+    own_im = spacing * v_im.reshape(groups, spacing).sum(axis=1)
+    total_re = np.where(inner, total_re, own_re)
+    total_im = np.where(inner, total_im, own_im)
+    return rnd(total_re, s_g + 1), rnd(total_im, s_g + 1)
+
+
+def estimate(item, dmrs, noise_floor):
+    """Estimator of one item: slope, record figures, chan, sigma and scale, with the intermediate values."""
+    layers, spacing, smooth = item["layers"], item["spacing"], item["smooth"]
+    c0, _, kappa = SPACING[spacing]
+    y_re, y_im = (as_int(part) for part in dmrs)
+    m = y_re.shape[0]
+    groups = m // spacing
+    half = (smooth - 1) // 2
+    r_re, r_im = reference(item)
+
+    # least squares
+    z_re = rnd(y_re * r_re[:, None] + y_im * r_im[:, None], 13)
+    z_im = rnd(y_im * r_re[:, None] - y_re * r_im[:, None], 13)
+
+    # cyclic shift, occ and despreading
+    k = np.arange(m, dtype=np.int64)
+    p_re = np.zeros((layers, common.NUM_ANTENNAS, groups), dtype=np.int64)
+    p_im = np.zeros_like(p_re)
+    for l in range(layers):
+        sign = -1 if item["occ_neg"][l] else 1
+        turn = (item["shift"][l] * k) % 12
+        for a in range(common.NUM_ANTENNAS):
+            u_re, u_im = shift_rotate(z_re[:, a], z_im[:, a], turn)
+            p_re[l, a], p_im[l, a] = despread(item, sign * u_re, sign * u_im)
+
+    # pass 1: slope
+    steps, starts, thetas, offsets = [], [], [], []
+    for l in range(layers):
+        product = cmul((p_re[l, :, 1:], p_im[l, :, 1:]), conj((p_re[l, :, :-1], p_im[l, :, :-1])))
+        correlation = (int(product[0].sum()), int(product[1].sum()))
+        step = cordic_step(correlation, spacing)
+        steps.append(step)
+        starts.append(signed24(-c0 * step))
+        thetas.append(signed24(spacing * step))
+        offsets.append(int(sat(-rnd(step, 8), 16)))
+
+    # passes 2 and 3: slope removal and smoothing
+    g = np.arange(groups, dtype=np.int64)
+    low = np.maximum(0, g - half)
+    high = np.minimum(groups - 1, g + half)
+    count = high - low + 1
+    second, third = smoothing_reciprocals(spacing)
+    x_re = np.zeros_like(p_re)
+    x_im = np.zeros_like(p_re)
+    for l in range(layers):
+        phase = (-g * thetas[l]) % (1 << 24)
+        index = ((phase + (1 << 11)) >> 12) % 4096
+        e_re, e_im = fold(REF_TABLE, index + 1024), fold(REF_TABLE, index)
+        x_re[l] = rnd(p_re[l] * e_re - p_im[l] * e_im, 14)
+        x_im[l] = rnd(p_re[l] * e_im + p_im[l] * e_re, 14)
+    running_re = np.concatenate([np.zeros(x_re.shape[:2] + (1,), dtype=np.int64), np.cumsum(x_re, axis=2)], axis=2)
+    running_im = np.concatenate([np.zeros(x_im.shape[:2] + (1,), dtype=np.int64), np.cumsum(x_im, axis=2)], axis=2)
+    sum_re = running_re[:, :, high + 1] - running_re[:, :, low]
+    sum_im = running_im[:, :, high + 1] - running_im[:, :, low]
+    y2 = (rnd(sum_re * second[count], 15), rnd(sum_im * second[count], 15))
+    y3 = (rnd(sum_re * third[count], 15), rnd(sum_im * third[count], 15))
+
+    # pass 2: noise and power
+    residual = np.sum((x_re - y2[0]) ** 2 + (x_im - y2[1]) ** 2)
+    powers_sum = [int(np.sum(y2[0][l] ** 2 + y2[1][l] ** 2)) for l in range(layers)]
+    neighbours = (g >= 1).astype(np.int64) + (g <= groups - 2).astype(np.int64)
+    correction = sum(window_correction(spacing, int(c), int(b)) for c, b in zip(count, neighbours))
+    limit = (1 << 40) - 1
+    mu = {1.0: 64, 9.0 / 8.0: 81}[kappa]
+    noise40 = min(((1 << 20) * int(residual)) // (layers * correction), limit) if correction else limit
+    power40 = [min(((1 << 10) * total) // (mu * groups), limit) for total in powers_sum]
+    noise = max(noise40, int(noise_floor))
+
+    # scale and sigma
+    strongest = max(power40)
+    scale = (strongest.bit_length() - 31) >> 1
+    exponent = 8 + 2 * scale
+    sigma = min(int(rnd(noise, exponent)), (1 << 24) - 1) if exponent >= 1 else min(noise << -exponent, (1 << 24) - 1)
+
+    # pass 3: channel
+    shift = 1 + scale
+    chan_re = np.zeros((groups, common.NUM_ANTENNAS, common.MAX_LAYERS), dtype=np.int64)
+    chan_im = np.zeros_like(chan_re)
+    for l in range(layers):
+        if shift >= 1:
+            chan_re[:, :, l] = sat(rnd(y3[0][l], shift), 16).T
+            chan_im[:, :, l] = sat(rnd(y3[1][l], shift), 16).T
+        else:
+            chan_re[:, :, l] = sat(y3[0][l] << -shift, 16).T
+            chan_im[:, :, l] = sat(y3[1][l] << -shift, 16).T
+
+    return {"z": (z_re, z_im), "p": (p_re, p_im), "x": (x_re, x_im), "y2": y2, "y3": y3, "step": steps,
+            "start": starts, "theta": thetas, "offset": offsets, "noise40": noise40, "noise": min(noise, (1 << 32) - 1),
+            "power": [min(value, (1 << 32) - 1) for value in power40], "scale": scale, "sigma": sigma,
+            "chan": (chan_re, chan_im)}
+
+
+# weight unit
+
+def seed_table():
+    return np.array([((1 << 29) + (129 + 2 * index) // 2) // (129 + 2 * index) for index in range(64)], dtype=np.int64)
+
+
+SEED = seed_table()
+
+
+def recip(d):
+    """y close to 2^43 / d for d in [2^21, 2^22)."""
+    d = as_int(d)
+    y = SEED[(d >> 15) & 63]
+    for _ in range(2):
+        t = rnd(d * y, 21)
+        y = rnd(y * ((1 << 23) - t), 22)
+    return y
+
+
+def mmse(chan, sigma, scale, layers):
+    """Weights, exponents and gains of every group.
+
+    chan: (re, im) int arrays [group, antenna, layer]. Returns weight (re, im) [group, layer, antenna], exponent
+    [group], g [group, layer] in Q22 and the item's mean gain per layer (1.0 = 32768)."""
+    groups = chan[0].shape[0]
+    h = [[(chan[0][:, a, l], chan[1][:, a, l]) for l in range(layers)] for a in range(common.NUM_ANTENNAS)]
+    antennas = range(common.NUM_ANTENNAS)
+
+    # gram matrix
+    gram = {}
+    for i in range(layers):
+        for j in range(i + 1):
+            total = (np.zeros(groups, dtype=np.int64), np.zeros(groups, dtype=np.int64))
+            for a in antennas:
+                total = cadd(total, cmul(conj(h[a][i]), h[a][j]))
+            if i == j:
+                total = (total[0] + sigma, total[1])
+            gram[(i, j)] = total
+
+    # column exponents
+    exponent = [(bits(gram[(l, l)][0]) - 21) // 2 for l in range(layers)]
+    scaled = {}
+    for (i, j), value in gram.items():
+        scaled[(i, j)] = cmap(lambda part: np.where(exponent[i] + exponent[j] >= 0,
+                                                    part >> np.maximum(exponent[i] + exponent[j], 0),
+                                                    part << np.maximum(-(exponent[i] + exponent[j]), 0)), value)
+    hp = [[cmap(lambda part, l=l: part << (11 - exponent[l]), h[a][l]) for l in range(layers)] for a in antennas]
+
+    # factorization
+    pivot, shift, inverse = [], [], []
+    lower, partial = {}, {}
+    for j in range(layers):
+        total = np.zeros(groups, dtype=np.int64)
+        for k in range(j):
+            total = total + cmul(partial[(j, k)], conj(lower[(j, k)]))[0]
+        d = np.clip(scaled[(j, j)][0] - rnd(total, 16), 1, (1 << 22) - 1)
+        c = 22 - bits(d)
+        pivot.append(d)
+        shift.append(c)
+        inverse.append(recip(d << c))
+        for i in range(j + 1, layers):
+            total = (np.zeros(groups, dtype=np.int64), np.zeros(groups, dtype=np.int64))
+            for k in range(j):
+                total = cadd(total, cmul(partial[(i, k)], conj(lower[(j, k)])))
+            partial[(i, j)] = cmap(sat, csub(scaled[(i, j)], cmap(rnd, total, 16)), 24)
+            product = (partial[(i, j)][0] * inverse[j], partial[(i, j)][1] * inverse[j])
+            lower[(i, j)] = cmap(sat, cmap(rnd, product, 27 - c), 24)
+
+    # substitution
+    c_max = np.max(np.array(shift), axis=0)
+    z = (c_max + 1) // 2
+    v = {}
+    for a in antennas:
+        forward = []
+        for i in range(layers):
+            total = (np.zeros(groups, dtype=np.int64), np.zeros(groups, dtype=np.int64))
+            for k in range(i):
+                total = cadd(total, cmul(lower[(i, k)], forward[k]))
+            forward.append(cmap(sat, csub(conj(hp[a][i]), cmap(rnd, total, 16)), 24))
+        middle = [cmap(sat, cmap(rnd, (forward[i][0] * inverse[i], forward[i][1] * inverse[i]), 22 + z - shift[i]), 24)
+                  for i in range(layers)]
+        for i in reversed(range(layers)):
+            total = (np.zeros(groups, dtype=np.int64), np.zeros(groups, dtype=np.int64))
+            for k in range(i + 1, layers):
+                total = cadd(total, cmul(v[(k, a)], conj(lower[(k, i)])))
+            v[(i, a)] = cmap(sat, csub(middle[i], cmap(rnd, total, 16)), 24)
+
+    # gains
+    gain = np.zeros((groups, layers), dtype=np.int64)
+    for l in range(layers):
+        total = np.zeros(groups, dtype=np.int64)
+        for a in antennas:
+            total = total + cmul(v[(l, a)], hp[a][l])[0]
+        gain[:, l] = np.clip(rnd(total, 21 - z), 0, 1 << 22)
+
+    # group exponent and weights
+    rho = [z - 32 - exponent[l] - scale for l in range(layers)]
+    widest = []
+    for l in range(layers):
+        parts = [bits(v[(l, a)][part]) for a in antennas for part in (0, 1)]
+        widest.append(np.max(np.array(parts), axis=0) + rho[l])
+    group_exponent = np.clip(np.max(np.array(widest), axis=0) - 15, -32, 31)
+    weight_re = np.zeros((groups, common.MAX_LAYERS, common.NUM_ANTENNAS), dtype=np.int64)
+    weight_im = np.zeros_like(weight_re)
+    for l in range(layers):
+        amount = np.clip(group_exponent - rho[l], -16, 25)
+        for a in antennas:
+            weight_re[:, l, a] = sat(rnd(v[(l, a)][0], amount), 16)
+            weight_im[:, l, a] = sat(rnd(v[(l, a)][1], amount), 16)
+
+    # mean gain
+    width = int(bits(groups))
+    y = int(recip(groups << (22 - width)))
+    mean = np.zeros(common.MAX_LAYERS, dtype=np.int64)
+    for l in range(layers):
+        mean[l] = min(int(rnd(int(gain[:, l].sum()) * y, 28 + width)), 32768)
+    return {"weight": (weight_re, weight_im), "exponent": group_exponent, "g": gain, "gain": mean,
+            "lower": lower, "pivot": pivot}
+
+
+# equalizer
+
+EQ_TABLE = round_half_away(32767.0 * np.sin(np.pi * np.arange(1025) / 2048.0))
+
+
+def rotation(phase):
+    """Cosine and sine (Q15) of a phase in 2^-24 turn."""
+    step = ((as_int(phase) + (1 << 11)) >> 12) % 4096
+    return fold(EQ_TABLE, step + 1024), fold(EQ_TABLE, step)
+
+
+def equalize(item, weights, start, step, data):
+    """Outputs (I, Q) [layer, symbol, M] of the data samples (I, Q) [symbol, M, antenna]."""
+    layers, spacing = item["layers"], item["spacing"]
+    real, imag = (as_int(part) for part in data)
+    symbols, m = real.shape[0], real.shape[1]
+    group = np.arange(m) // spacing
+    weight_re = weights["weight"][0][group]
+    weight_im = weights["weight"][1][group]
+    exponent = weights["exponent"][group]
+    out_re = np.zeros((layers, symbols, m), dtype=np.int64)
+    out_im = np.zeros_like(out_re)
+    k = np.arange(m, dtype=np.int64)
+    for l in range(layers):
+        x = (np.zeros((symbols, m), dtype=np.int64), np.zeros((symbols, m), dtype=np.int64))
+        for a in range(common.NUM_ANTENNAS):
+            x = cadd(x, cmul((weight_re[:, l, a], weight_im[:, l, a]), (real[:, :, a], imag[:, :, a])))
+        amount = np.clip(-exponent - 14, -18, 36)
+        v = cmap(sat, cmap(rnd, x, amount), 18)
+        cosine, sine = rotation((start[l] + k * step[l]) % (1 << 24))
+        out_re[l] = sat(rnd(v[0] * cosine - v[1] * sine, 17), 16)
+        out_im[l] = sat(rnd(v[0] * sine + v[1] * cosine, 17), 16)
+    return out_re, out_im
+
+
 # datapath
 
 def run_item(item, dmrs, data, noise_floor):
@@ -15,8 +449,14 @@ def run_item(item, dmrs, data, noise_floor):
 
     dmrs: (I, Q) int arrays [M, antenna]; data: (I, Q) int arrays [symbol, M, antenna]; noise_floor in units
     of 2^-8 LSB^2. Returns noise, power[l], offset[l], gain[l] as the record holds them and out (I, Q) as
-    int arrays [layer, symbol, M]."""
-    raise NotImplementedError("datapath arithmetic")
+    int arrays [layer, symbol, M], with the intermediate values of every unit."""
+    layers = item["layers"]
+    est = estimate(item, dmrs, noise_floor)
+    chan = (est["chan"][0][:, :, :layers], est["chan"][1][:, :, :layers])
+    weights = mmse(chan, est["sigma"], est["scale"], layers)
+    out = equalize(item, weights, est["start"], est["step"], data)
+    return {"noise": est["noise"], "power": est["power"], "offset": [value & 0xFFFF for value in est["offset"]],
+            "gain": [int(value) for value in weights["gain"][:layers]], "out": out, "est": est, "weights": weights}
 
 
 # a run

@@ -27,17 +27,32 @@ def despread_matrix(m, spacing):
 
 
 def smoothing_matrix(groups, smooth):
-    """A [groups, groups]: mean over S groups, the window shortened symmetrically at the edges."""
+    """A [groups, groups]: mean over the groups g - h to g + h that lie inside the allocation."""
     half = (smooth - 1) // 2
     matrix = np.zeros((groups, groups))
     for group in range(groups):
-        reach = min(half, group, groups - 1 - group)
-        matrix[group, group - reach:group + reach + 1] = 1.0 / (2 * reach + 1)
+        low, high = max(0, group - half), min(groups - 1, group + half)
+        matrix[group, low:high + 1] = 1.0 / (high - low + 1)
     return matrix
 
 
 def noise_correction(m, spacing, smooth):
-    """Sum over groups of E|despread - smoothed|^2 for white noise of unit variance per subcarrier."""
+    """Expected sum over groups of |despread - smoothed|^2 per unit noise variance, as the method states it:
+    neighbouring groups correlated by rho_G, fallback groups treated as inner ones."""
+    groups = m // spacing
+    half = (smooth - 1) // 2
+    tau = (2.0 * spacing**2 + 1) / (3.0 * spacing**3)
+    rho = (spacing**2 - 1.0) / (2.0 * (2.0 * spacing**2 + 1))
+    total = 0.0
+    for group in range(groups):
+        count = min(groups - 1, group + half) - max(0, group - half) + 1
+        neighbours = int(group >= 1) + int(group <= groups - 2)
+        total += tau * (1 - 1.0 / count - 2 * neighbours * rho / count + 2 * (count - 1) * rho / count**2)
+    return total
+
+
+def exact_noise_correction(m, spacing, smooth):
+    """The same expectation computed exactly from the despreading and smoothing weights."""
     despread = despread_matrix(m, spacing)
     groups = m // spacing
     residual = (np.eye(groups) - smoothing_matrix(groups, smooth)) @ despread
@@ -85,22 +100,28 @@ def weights(channel, noise):
     return weight, gain
 
 
-def equalize(item, est, weight, data):
+# Sign of the slope put back by the equalizer: +1 turns layer l by +theta_l·(k - c0)/G as the equalizer
+# and estimator documents state, -1 by the opposite angle, which undoes the slope that passes 2 and 3 removed.
+SLOPE_SIGN = 1
+
+
+def equalize(item, est, weight, data, slope_sign=None):
     """Outputs x[layer, symbol, k] from data y[symbol, M, antenna], the slope put back per subcarrier."""
+    sign = SLOPE_SIGN if slope_sign is None else slope_sign
     m = data.shape[1]
     spacing = item["spacing"]
     k = np.arange(m)
     group = k // spacing
     per_subcarrier = weight[group]
     out = np.einsum("kla,jka->ljk", per_subcarrier, data)
-    turn = np.exp(-1j * np.outer(est["theta"], (k - est["c0"]) / spacing))
+    turn = np.exp(1j * sign * np.outer(est["theta"], (k - est["c0"]) / spacing))
     return out * turn[:, None, :]
 
 
-def run_item(item, dmrs, data, noise_floor=0.0):
+def run_item(item, dmrs, data, noise_floor=0.0, slope_sign=None):
     est = estimate(item, dmrs, noise_floor)
     weight, gain = weights(est["smoothed"], est["noise"])
-    out = equalize(item, est, weight, data)
+    out = equalize(item, est, weight, data, slope_sign)
     return {"est": est, "weight": weight, "gain_group": gain, "gain": gain.mean(axis=0), "out": out}
 
 

@@ -291,12 +291,62 @@ def hex_lines(memory):
     return [f"{address:010x} {memory[address]:032x}" for address in sorted(memory)]
 
 
+def random_allocation(rng, first_rb, max_rb=24):
+    """One valid allocation as the accuracy runs draw them: 1 to 4 layers over one or two UEs."""
+    num_rb = int(rng.integers(1, max_rb + 1))
+    layers = int(rng.integers(1, 5))
+    spacing = int(rng.choice([value for value in common.SPACINGS if value >= max(layers, 2 if num_rb < 3 else 1)]))
+    step = 12 // spacing
+    offset = int(rng.integers(0, step))
+    picks = rng.permutation(spacing)[:layers]
+    slots = []
+    for _ in range(2):
+        slot = {"first_rb": first_rb, "shift": [int(offset + step * pick) % 12 for pick in picks]}
+        if num_rb >= 3:
+            slot["group"] = int(rng.integers(0, 30))
+        else:
+            slot["phase_list"] = [int(code) for code in rng.integers(0, 4, 12 * num_rb)]
+        slots.append(slot)
+    ue_count = 1 if layers == 1 else int(rng.integers(1, 3))
+    first_layers = layers if ue_count == 1 else int(rng.integers(1, layers))
+    ues = []
+    for count in ([first_layers] if ue_count == 1 else [first_layers, layers - first_layers]):
+        ues.append({"layers": count, "channel": str(rng.choice(["epa", "eva"])), "delay_us": float(rng.uniform(0, 0.5)),
+                    "power_db": float(rng.uniform(-3, 0)), "modulation": str(rng.choice(["qpsk", "16qam", "64qam"]))})
+    return {"num_rb": num_rb, "layers": layers, "spacing": spacing, "smooth": int(rng.choice([3, 5, 7, 9, 11, 13, 15])),
+            "shortened": bool(rng.random() < 0.3), "occ": [int(bit) for bit in rng.integers(0, 2, 4)],
+            "slots": slots, "ues": ues}
+
+
+def random_case(seed, allocations=3):
+    """A one-cell, one-subframe case of random allocations at a random SNR from -5 to 30 dB."""
+    rng = np.random.default_rng(seed)
+    allocs = []
+    first = 0
+    for _ in range(allocations):
+        alloc = random_allocation(rng, first)
+        if first + alloc["num_rb"] > common.MAX_RB:
+            break
+        allocs.append(alloc)
+        first += alloc["num_rb"]
+    desc = {"tag": seed & 0xFFFF, "cp": "extended" if rng.random() < 0.2 else "normal",
+            "snr_db": float(rng.uniform(-5, 30)), "allocations": allocs}
+    return {"seed": seed, "level": float(rng.choice([256.0, 1024.0, 2048.0])), "cells": [{"cell": 0, "descriptors": [desc]}]}
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the memory image, register script and expected files of a case.")
-    parser.add_argument("case")
-    parser.add_argument("outdir")
+    parser.add_argument("case", help="test case; with --random, the JSON file to write")
+    parser.add_argument("outdir", nargs="?")
     parser.add_argument("--no-expected", action="store_true", help="skip the fixed-point model")
+    parser.add_argument("--random", type=int, metavar="SEED", help="write a random test case file and stop")
     args = parser.parse_args(argv)
+    if args.random is not None:
+        with open(args.case, "w") as handle:
+            json.dump(random_case(args.random), handle, indent=1)
+        return 0
+    if args.outdir is None:
+        parser.error("OUTDIR is needed")
 
     case = place(common.load_case(args.case))
     os.makedirs(args.outdir, exist_ok=True)
