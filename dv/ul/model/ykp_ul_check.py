@@ -121,7 +121,11 @@ def matches(expected, words):
     return all((word ^ value) & mask == 0 for word, value, mask in zip(words, expected["words"], expected["mask"]))
 
 
-def check_records(expected, observed, rings, dump):
+def check_records(expected, observed, rings, dump, exact_sequence=False):
+    """Records of every cell: count, order, contents, ring slot and what the ring holds at the end.
+
+    Without exact_sequence the sequence numbers must run from 0 without a gap; with it they are compared with
+    the expected records, as dropped records leave gaps."""
     problems = []
     for cell in sorted(set(expected) | set(observed)):
         wanted = expected.get(cell, [])
@@ -134,7 +138,7 @@ def check_records(expected, observed, rings, dump):
         position = 0
         for index, record in enumerate(seen):
             sequence = record["words"][0] & 0xFFFF
-            if sequence != index & 0xFFFF:
+            if not exact_sequence and sequence != index & 0xFFFF:
                 problems.append(f"cell {cell} record {index}: sequence {sequence}, expected {index & 0xFFFF}")
             if ring is not None:
                 slot = ring["base"] + REC_BYTES * (index % (1 << ring["log2"]))
@@ -172,10 +176,34 @@ def check_records(expected, observed, rings, dump):
     return problems
 
 
+def timing_expected(case_path, observed):
+    """Expected memory and records for the outcomes that the written records show."""
+    import ykp_ul_fixed as fixed
+    import ykp_ul_gen as gen
+
+    case = gen.place(common.load_case(case_path))
+    built = gen.build_grids(case)
+    memory = gen.memory_image(case, built)
+    written = {cell: [record["words"] for record in values] for cell, values in observed.items()}
+    outcomes = fixed.outcomes_from_records(case, written)
+    result = fixed.run_case(case, built, memory, outcomes)
+    expected_memory = {}
+    for line in result["memory_lines"]:
+        address, value, mask = line.split()
+        expected_memory[int(address, 16)] = (int(value, 16), int(mask, 16))
+    expected_records = {}
+    for cell, values in result["records"].items():
+        expected_records[cell] = [{"order": "any" if record["kind"] == "desc_error" else "seq",
+                                   "words": record["words"], "mask": record["mask"]} for record in values]
+    return expected_memory, expected_records
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Compare the testbench dump with the model's expected results.")
     parser.add_argument("outdir")
     parser.add_argument("--limit", type=int, default=50, help="output mismatches to print")
+    parser.add_argument("--case", help="recompute the expected results from this case, with the outcome of every "
+                        "item (expired, aborted, dropped, errors) taken from the records written")
     args = parser.parse_args(argv)
 
     try:
@@ -189,9 +217,14 @@ def main(argv=None):
         print(f"FAIL: {error}")
         return 1
 
+    exact_sequence = False
+    if args.case:
+        expected_memory, expected_records = timing_expected(args.case, observed)
+        exact_sequence = True
+
     rings = {ring["cell"]: ring for ring in layout["rings"]}
     memory_problems, shown = check_memory(expected_memory, dump, layout, args.limit)
-    record_problems = check_records(expected_records, observed, rings, dump)
+    record_problems = check_records(expected_records, observed, rings, dump, exact_sequence)
     for line in shown + record_problems:
         print(line)
     words = len(expected_memory)

@@ -487,44 +487,104 @@ def item_output_words(desc, alloc, item, result):
     return words
 
 
-def run_case(case, built, memory):
-    """Expected records, memory words and final register reads of an ordinary run of a case."""
+def run_case(case, built, memory, outcomes=None):
+    """Expected records, memory words and final register reads of a run of a case.
+
+    Without outcomes every descriptor is consumed and every item of a valid allocation completes. For runs
+    whose outcome depends on timing (expiry, abort, errors, dropped records), outcomes[cell] gives "items"
+    {(descriptor, allocation, slot): outcome as in ykp_ul_records.descriptor_records}, "aborted" (descriptors
+    that end with an aborted summary), "consumed" (descriptors consumed, from the first) and "dropped"
+    (sequence numbers of dropped records)."""
     import ykp_ul_gen as gen
 
+    outcomes = outcomes or {}
     expected_memory = {}
     by_cell = {}
     apb_end = []
     counts = {}
     for cell in case["cells"]:
         regs = gen.cell_regs(cell)
+        plan = outcomes.get(cell["cell"], {})
+        consumed = plan.get("consumed", len(cell["descriptors"]))
         produced = []
         for number, desc in enumerate(cell["descriptors"]):
             for region in gen.output_regions(cell, desc, number):
                 for address in range(region["base"] - gen.GUARD_BYTES, region["base"] + region["bytes"] + gen.GUARD_BYTES,
                                      16):
                     expected_memory[address] = (memory.get(address, 0), FULL)
+            if number >= consumed:
+                continue
+            item_outcomes = {(alloc, slot): outcome for (index, alloc, slot), outcome in plan.get("items", {}).items()
+                             if index == number}
             results = {}
             if records.descriptor_valid(desc):
                 grid = built[(cell["cell"], number)]
                 for alloc_index, slot in common.items_of_desc(desc):
                     alloc = desc["allocations"][alloc_index]
-                    if not records.allocation_valid(alloc):
+                    outcome = item_outcomes.get((alloc_index, slot), records.DONE)
+                    if not records.allocation_valid(alloc) or outcome in (records.EXPIRED, records.DROPPED):
                         continue
                     item = common.item_params(desc, alloc_index, slot)
                     dmrs, data = gen.item_samples(grid, item, complex_values=False)
                     result = run_item(item, dmrs, data, regs["NOISE_FLOOR"])
                     results[(alloc_index, slot)] = result
+                    # outputs of an aborted or failed item may be partly written or undefined
+                    defined = outcome == records.DONE
                     for address, word in item_output_words(desc, alloc, item, result).items():
-                        expected_memory[address] = (word, FULL)
-            produced.extend(records.descriptor_records(desc, number, results))
-        numbered = records.number(produced)
+                        expected_memory[address] = (word, FULL) if defined else (word, 0)
+            produced.extend(records.descriptor_records(desc, number, results, item_outcomes,
+                                                       number in plan.get("aborted", ())))
+        numbered = records.number(produced, dropped=set(plan.get("dropped", ())))
         by_cell[cell["cell"]] = numbered
         counts[cell["cell"]] = len(numbered)
-        apb_end.extend(final_reads(cell, numbered))
+        if not plan:
+            apb_end.extend(final_reads(cell, numbered))
 
     memory_lines = [f"{address:010x} {value:032x} {mask:032x}" for address, (value, mask) in sorted(expected_memory.items())]
     return {"memory_lines": memory_lines, "record_lines": records.format_records(by_cell), "record_counts": counts,
             "apb_end": apb_end, "records": by_cell}
+
+
+def outcomes_from_records(case, observed):
+    """Outcomes of a run read back from the item and summary records that the block wrote.
+
+    observed: {cell: [record words]} in sequence order. An item without a record under an aborted summary was
+    dropped before issue; a descriptor with no record at all was not consumed."""
+    outcomes = {}
+    for cell in case["cells"]:
+        plan = {"items": {}, "aborted": set(), "consumed": 0, "dropped": set()}
+        seen = {}
+        summaries = {}
+        sequences = set()
+        for words in observed.get(cell["cell"], []):
+            word0 = words[0]
+            sequences.add(word0 & 0xFFFF)
+            kind, tag, status = (word0 >> 16) & 0xFF, (word0 >> 32) & 0xFFFF, (word0 >> 56) & 0xFF
+            if kind == records.REC_ITEM:
+                seen[(tag, (word0 >> 48) & 0xF, (word0 >> 52) & 1)] = status
+            elif kind in (records.REC_SUMMARY, records.REC_DESC_ERROR):
+                summaries[(word0 >> 96) & 0xFFFF] = status
+        for number, desc in enumerate(cell["descriptors"]):
+            if number not in summaries:
+                continue
+            plan["consumed"] = number + 1
+            if summaries[number] & records.STATUS_ABORTED:
+                plan["aborted"].add(number)
+            for alloc, slot in common.items_of_desc(desc):
+                status = seen.get((desc["tag"], alloc, slot))
+                if status is None:
+                    if summaries[number] & records.STATUS_ABORTED:
+                        plan["items"][(number, alloc, slot)] = records.DROPPED
+                elif status & records.STATUS_ABORTED:
+                    plan["items"][(number, alloc, slot)] = records.ABORTED
+                elif status & records.STATUS_EXPIRED:
+                    plan["items"][(number, alloc, slot)] = records.EXPIRED
+                elif status & (records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR):
+                    plan["items"][(number, alloc, slot)] = status & (records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR)
+        if sequences:
+            plan["dropped"] = set(range(max(sequences) + 1)) - sequences
+        outcomes[cell["cell"]] = plan
+    return outcomes
 
 
 def final_reads(cell, numbered):
