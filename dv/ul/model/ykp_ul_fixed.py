@@ -444,17 +444,20 @@ def equalize(item, weights, start, step, data):
 
 # datapath
 
-def run_item(item, dmrs, data, noise_floor):
+def run_item(item, dmrs, data, noise_floor, slope_sign=1):
     """Figures and outputs of one item.
 
     dmrs: (I, Q) int arrays [M, antenna]; data: (I, Q) int arrays [symbol, M, antenna]; noise_floor in units
     of 2^-8 LSB^2. Returns noise, power[l], offset[l], gain[l] as the record holds them and out (I, Q) as
-    int arrays [layer, symbol, M], with the intermediate values of every unit."""
+    int arrays [layer, symbol, M], with the intermediate values of every unit. slope_sign -1 negates the slope
+    beat, for comparisons with the opposite rotation."""
     layers = item["layers"]
     est = estimate(item, dmrs, noise_floor)
     chan = (est["chan"][0][:, :, :layers], est["chan"][1][:, :, :layers])
     weights = mmse(chan, est["sigma"], est["scale"], layers)
-    out = equalize(item, weights, est["start"], est["step"], data)
+    start = [signed24(slope_sign * value) for value in est["start"]]
+    step = [signed24(slope_sign * value) for value in est["step"]]
+    out = equalize(item, weights, start, step, data)
     return {"noise": est["noise"], "power": est["power"], "offset": [value & 0xFFFF for value in est["offset"]],
             "gain": [int(value) for value in weights["gain"][:layers]], "out": out, "est": est, "weights": weights}
 

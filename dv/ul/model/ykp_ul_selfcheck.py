@@ -42,13 +42,13 @@ def db(value):
     return 10 * np.log10(np.maximum(value, 1e-30))
 
 
-def compare_item(item, grid, noise_floor):
+def compare_item(item, grid, noise_floor, slope_sign=1):
     """Per-stage differences of the fixed-point model from the floating-point model on one item."""
     dmrs_fixed, data_fixed = gen.item_samples(grid, item, complex_values=False)
     dmrs, data = gen.item_samples(grid, item)
     truth = grid["truth"][(item["alloc"], item["slot"])]
-    exact = model.run_item(item, dmrs, data, noise_floor / 256.0)
-    result = fixed.run_item(item, dmrs_fixed, data_fixed, noise_floor)
+    exact = model.run_item(item, dmrs, data, noise_floor / 256.0, slope_sign)
+    result = fixed.run_item(item, dmrs_fixed, data_fixed, noise_floor, slope_sign)
     est = result["est"]
     layers = item["layers"]
 
@@ -71,19 +71,20 @@ def compare_item(item, grid, noise_floor):
     }
 
 
-def budget(names, limit):
+def budget(names, limit, random_seeds=(), slope_sign=1):
     print("fixed-point model against the floating-point method, per item")
     print(f"{'case':24} {'item':>6} {'noise dB':>9} {'power dB':>18} {'offset':>14} {'chan dB':>14} {'gain':>16} "
           f"{'out dB':>14} {'SINR diff dB':>16}")
     worst = {"noise": 0.0, "gain": 0.0, "sinr": 0.0}
-    for name in names:
-        case = common.load_case(os.path.join(CASES, name + ".json"))
+    sources = [(name, common.load_case(os.path.join(CASES, name + ".json"))) for name in names]
+    sources += [(f"random {seed}", common.normalize_case(gen.random_case(seed))) for seed in random_seeds]
+    for name, case in sources:
         for count, (item, grid, floor) in enumerate(items_of(case)):
             if count >= limit:
                 break
             if not (1 <= item["layers"] <= item["spacing"]):
                 continue
-            figures = compare_item(item, grid, floor)
+            figures = compare_item(item, grid, floor, slope_sign)
             sinr = figures["sinr_fixed"] - figures["sinr_float"]
             worst["noise"] = max(worst["noise"], abs(figures["noise_db"]))
             worst["gain"] = max(worst["gain"], float(np.max(np.abs(figures["gain"]))))
@@ -142,9 +143,12 @@ def main(argv=None):
                                                      "ul_spacing6", "ul_mu_mimo", "ul_delay_every_g"])
     parser.add_argument("--items", type=int, default=10, help="items per case")
     parser.add_argument("--evm-trials", type=int, default=10)
+    parser.add_argument("--random", type=int, default=0, metavar="COUNT", help="also compare COUNT random cases")
+    parser.add_argument("--slope-sign", type=int, choices=(1, -1), default=1,
+                        help="-1 puts the slope back with the opposite sign to the documents in both models")
     args = parser.parse_args(argv)
 
-    worst = budget(args.cases, args.items)
+    worst = budget(args.cases, args.items, range(1, args.random + 1), args.slope_sign)
     results = separation()
     documented = evm(args.evm_trials, 1)
     opposite = evm(args.evm_trials, -1)
