@@ -32,6 +32,13 @@ def bits(values):
     return count
 
 
+def floor_shift(values, shift):
+    """floor(x / 2^shift), an exact left shift for shift < 0."""
+    values = as_int(values)
+    shift = as_int(shift)
+    return (values >> np.maximum(shift, 0)) << np.maximum(-shift, 0)
+
+
 def sat(values, width):
     return np.clip(as_int(values), -(1 << (width - 1)), (1 << (width - 1)) - 1)
 
@@ -71,9 +78,10 @@ def fold(table, index):
     """Quarter-wave table folded onto a sine of 4,096 steps per turn."""
     index = as_int(index) % 4096
     quadrant = index // 1024
-    return np.select([quadrant == 0, quadrant == 1, quadrant == 2],
-                     [table[index % 4096 & 1023], table[(2048 - index) % 1025], -table[(index - 2048) % 1025]],
-                     -table[(4096 - index) % 1025])
+    offset = index % 1024
+    direct = table[offset]
+    mirror = table[1024 - offset]
+    return np.select([quadrant == 0, quadrant == 1, quadrant == 2], [direct, mirror, -direct], -mirror)
 
 
 def reference(item):
@@ -330,9 +338,7 @@ def mmse(chan, sigma, scale, layers):
     exponent = [(bits(gram[(l, l)][0]) - 21) // 2 for l in range(layers)]
     scaled = {}
     for (i, j), value in gram.items():
-        scaled[(i, j)] = cmap(lambda part: np.where(exponent[i] + exponent[j] >= 0,
-                                                    part >> np.maximum(exponent[i] + exponent[j], 0),
-                                                    part << np.maximum(-(exponent[i] + exponent[j]), 0)), value)
+        scaled[(i, j)] = cmap(floor_shift, value, exponent[i] + exponent[j])
     hp = [[cmap(lambda part, l=l: part << (11 - exponent[l]), h[a][l]) for l in range(layers)] for a in antennas]
 
     # factorization

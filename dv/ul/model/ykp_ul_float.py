@@ -51,14 +51,6 @@ def noise_correction(m, spacing, smooth):
     return total
 
 
-def exact_noise_correction(m, spacing, smooth):
-    """The same expectation computed exactly from the despreading and smoothing weights."""
-    despread = despread_matrix(m, spacing)
-    groups = m // spacing
-    residual = (np.eye(groups) - smoothing_matrix(groups, smooth)) @ despread
-    return float(np.sum(np.abs(residual) ** 2))
-
-
 def estimate(item, dmrs, noise_floor=0.0):
     """Channel estimation of one item from the DMRS samples y[M, antenna] (input LSB)."""
     m = common.RB_SUBCARRIERS * item["num_rb"]

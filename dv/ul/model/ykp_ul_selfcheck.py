@@ -102,6 +102,20 @@ def budget(names, limit, random_seeds=(), slope_sign=1):
     return worst
 
 
+def fixed_estimate_error_db(item, grid, floor, true_channel):
+    """Error of the fixed-point model's chan, with its own slope put back per subcarrier, against the channel."""
+    dmrs, data = gen.item_samples(grid, item, complex_values=False)
+    est = fixed.estimate(item, dmrs, floor)
+    layers, spacing = item["layers"], item["spacing"]
+    k = np.arange(common.RB_SUBCARRIERS * item["num_rb"])
+    chan = (est["chan"][0] + 1j * est["chan"][1])[:, :, :layers] * 2.0 ** est["scale"]
+    estimated = np.transpose(chan, (2, 1, 0))[:, :, k // spacing]
+    phase = (np.array(est["start"])[:, None] + np.outer(est["step"], k)) / 2.0**24
+    estimated = estimated * np.exp(2j * np.pi * phase)[:, None, :]
+    error = np.mean(np.abs(estimated - true_channel) ** 2, axis=(1, 2))
+    return db(error / np.mean(np.abs(true_channel) ** 2, axis=(1, 2)))
+
+
 def separation():
     """Channel-estimate error of the floating-point method against the true channel."""
     results = []
@@ -115,9 +129,12 @@ def separation():
             error = model.estimate_error_db(item, exact["est"], truth["channel"])
             measured = float(np.max(error)) if layer is None else float(error[layer])
             results.append((name, item["slot"], measured, target))
-            print(f"separation {name} slot {item['slot']} G {item['spacing']}: estimate error per layer "
-                  f"{np.round(error, 1)} dB, measured {measured:.1f} dB, target at most {target} dB: "
-                  f"{'met' if measured <= target else 'MISSED'}")
+            print(f"separation {name} slot {item['slot']} G {item['spacing']} S {item['smooth']}: floating-point "
+                  f"estimate error per layer {np.round(error, 1)} dB, measured {measured:.1f} dB, target at most "
+                  f"{target} dB: {'met' if measured <= target else 'MISSED'}")
+            fixed_error = fixed_estimate_error_db(item, grid, floor, truth["channel"])
+            print(f"separation {name} slot {item['slot']}: fixed-point estimate error per layer "
+                  f"{np.round(fixed_error, 1)} dB")
     return results
 
 
