@@ -145,12 +145,10 @@ def check_records(expected, observed, rings, dump, exact_sequence=False):
                 if record["address"] != slot:
                     problems.append(f"cell {cell} record {index}: written at {record['address']:010x}, "
                                     f"expected {slot:010x}")
-            kind = (record["words"][0] >> 16) & 0xFF
-            if kind == records.REC_DESC_ERROR:
-                found = next((entry for entry in floating if matches(entry, record["words"])), None)
-                if found is not None:
-                    floating.remove(found)
-                    continue
+            found = next((entry for entry in floating if matches(entry, record["words"])), None)
+            if found is not None:
+                floating.remove(found)
+                continue
             if position < len(ordered) and matches(ordered[position], record["words"]):
                 position += 1
                 continue
@@ -193,8 +191,8 @@ def timing_expected(case_path, observed):
         expected_memory[int(address, 16)] = (int(value, 16), int(mask, 16))
     expected_records = {}
     for cell, values in result["records"].items():
-        expected_records[cell] = [{"order": "any" if record["kind"] == "desc_error" else "seq",
-                                   "words": record["words"], "mask": record["mask"]} for record in values]
+        expected_records[cell] = [{"order": record.get("order", "seq"), "words": record["words"], "mask": record["mask"]}
+                                  for record in values]
     return expected_memory, expected_records
 
 

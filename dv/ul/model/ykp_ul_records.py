@@ -180,7 +180,7 @@ def format_records(records_by_cell):
     lines = ["# cell order word0 word1 word2 word3, then the compared bits of each word"]
     for cell, records in sorted(records_by_cell.items()):
         for record in records:
-            order = "any" if record["kind"] == "desc_error" else "seq"
+            order = record.get("order", "seq")
             words = " ".join(f"{word & FULL:032x}" for word in record["words"])
             mask = list(record["mask"])
             mask[0] &= ~0xFFFF
