@@ -456,6 +456,24 @@ def read_checks(case_path, outdir):
     return checks, failures
 
 
+def model_check(label, outdir, extra):
+    """Outputs and records against the fixed-point model."""
+    if not os.path.exists(CHECKER):
+        print(f"{label}: no checker {os.path.relpath(CHECKER, ROOT)}, the outputs are not compared")
+        return False
+    if not os.path.exists(os.path.join(outdir, "dump.hex")):
+        print(f"{label}: the testbench wrote no dump.hex")
+        return False
+    code, text = run([sys.executable, CHECKER, outdir] + extra, log=os.path.join(outdir, "check.log"))
+    for line in text.splitlines()[-60:]:
+        print(line)
+    lines = [line.strip() for line in text.splitlines() if line.strip()]
+    if code != 0 or not lines or lines[-1] != "PASS":
+        print(f"{label}: checker reports a mismatch or did not finish (exit code {code})")
+        return False
+    return True
+
+
 def simulate(args, label, outdir, plusargs):
     if args.sim_cmd:
         command = args.sim_cmd + " " + " ".join(shlex.quote(word) for word in plusargs)
@@ -494,13 +512,13 @@ def main(argv=None):
     spec = SPEC_TESTS.get(args.test)
     if spec is not None:
         case_path = os.path.join(CASES, spec["case"] + ".json")
-        code, text = run([sys.executable, GENERATOR, case_path, outdir, "--no-expected"],
-                         log=os.path.join(outdir, "gen.log"))
-        if code != 0 or not os.path.exists(os.path.join(outdir, "run.txt")):
-            print(text[-4000:])
+        if not generate(case_path, outdir):
             print(f"{label}: FAIL (generation)")
             print("0 passed, 1 failed")
             return 1
+        # the closing register values of a fault run follow from its outcome, which the checker
+        # recomputes
+        os.remove(os.path.join(outdir, "apb_end.txt"))
         case, extra = fault_setup(spec, case_path, outdir)
         plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"] + extra
     elif is_case:
@@ -548,22 +566,9 @@ def main(argv=None):
         print(f"{label}: {checks} checks from the interface specification, {len(failures)} failed")
         if failures or checks == 0:
             ok = False
+        ok = model_check(label, outdir, ["--case", case_path]) and ok
     elif is_case:
-        # model comparison
-        if not os.path.exists(CHECKER):
-            print(f"{label}: no checker {os.path.relpath(CHECKER, ROOT)}, the outputs are not compared")
-            ok = False
-        elif not os.path.exists(os.path.join(outdir, "dump.hex")):
-            print(f"{label}: the testbench wrote no dump.hex")
-            ok = False
-        else:
-            code, text = run([sys.executable, CHECKER, outdir], log=os.path.join(outdir, "check.log"))
-            for line in text.splitlines()[-60:]:
-                print(line)
-            checked = closing_line(text)
-            if code != 0 or checked is None or checked[1] != 0 or checked[0] == 0:
-                print(f"{label}: checker reports a mismatch or did not finish (exit code {code})")
-                ok = False
+        ok = model_check(label, outdir, []) and ok
 
         # ordering of records after their outputs, and stray writes
         checks, failures, cycles = order_checks(outdir)
