@@ -974,6 +974,12 @@ module ykp_ul_tb;
       reg_expect(regs[i].address, regs[i].reset, 32'hFFFF_FFFF, {regs[i].name, when});
   endtask
 
+  // irq may be registered from IRQ_STATUS, so it is sampled a cycle after the access
+  task automatic settle();
+    repeat (2) @(posedge clk);
+    #1;
+  endtask
+
   task automatic wait_ctrl_idle(int cell_id, longint unsigned limit);
     logic [31:0] data;
     longint unsigned started = cycle;
@@ -1060,11 +1066,13 @@ module ykp_ul_tb;
     reg_expect(CellBase[1] + RegCtrl, 0, 32'hFFFF_FFFF, "after the abort");
     reg_expect(CellBase[1] + RegIrqStatus, 32'h20, 32'hFFFF_FFFF, "abort done");
     reg_expect(CellBase[0] + RegIrqStatus, 0, 32'hFFFF_FFFF, "other cell");
+    settle();
     check_equal("irq after the abort", irq, 2'b10);
     reg_write(CellBase[1] + RegIrqStatus, 32'h1F);
     reg_expect(CellBase[1] + RegIrqStatus, 32'h20, 32'hFFFF_FFFF, "after writing other bits");
     reg_write(CellBase[1] + RegIrqStatus, 32'h20);
     reg_expect(CellBase[1] + RegIrqStatus, 0, 32'hFFFF_FFFF, "after the clear");
+    settle();
     check_equal("irq after the clear", irq, 2'b00);
     reg_write(CellBase[1] + RegIrqEnable, 32'h0);
 
@@ -1083,6 +1091,7 @@ module ykp_ul_tb;
     reg_expect(CellBase[0] + RegRringWr, 1, 32'hFFFF_FFFF, "after the invalid descriptor");
     reg_expect(CellBase[0] + RegCntDescError, 1, 32'hFFFF_FFFF, "after the invalid descriptor");
     reg_expect(CellBase[0] + RegIrqStatus, 32'h02, 32'h0000_003F, "after the invalid descriptor");
+    settle();
     check_equal("irq after the invalid descriptor", irq, 2'b01);
     for (int w = 0; w < 4; w++) begin
       logic [127:0] word = u_mem.read_word(ring + 40'(BeatBytes * w));
@@ -1095,6 +1104,7 @@ module ykp_ul_tb;
     reg_write(CellBase[0] + RegCntDescError, 32'h0, 4'h0);
     reg_expect(CellBase[0] + RegCntDescError, 0, 32'hFFFF_FFFF, "after the clear");
     reg_write(CellBase[0] + RegIrqStatus, 32'h3F);
+    settle();
     check_equal("irq after the clear", irq, 2'b00);
     reg_write(CellBase[0] + RegCtrl, 32'h0);
 
