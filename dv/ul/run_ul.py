@@ -441,6 +441,9 @@ def read_checks(case_path, outdir):
             continue
         _, ident, address, beats, _ = event
         checks += 1
+        # ID 0 carries grid reads and ID 1 descriptor and table reads
+        if (address in chunks) != (ident == 0) and address in expected:
+            failures.append(f"read of {beats} beats at 0x{address:010x} with ID {ident}")
         if ident == 0 and address in chunks and address + 16 * (beats - 1) in chunks \
                 and chunks[address] != chunks[address + 16 * (beats - 1)]:
             failures.append(f"grid read of {beats} beats at 0x{address:010x} crosses a chunk boundary")
