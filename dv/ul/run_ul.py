@@ -1,0 +1,607 @@
+#!/usr/bin/env python3
+"""Run one top-level test of the uplink equalizer: generate the case, simulate, check against the model.
+
+python3 dv/ul/run_ul.py TEST [--seed N] [--sim-cmd CMD] [--plusarg +WORD ...]
+
+TEST is a case name in dv/ul/tests/cases (without .json) or the directed test ul_regs. Without
+--sim-cmd the testbench is built and run with Verilator; with it, CMD is the simulator command
+line (file list, top and seed included) to which the test's plusargs are appended. A case's
+"testbench" object may give plusargs of its own (memory latency, backpressure, reset).
+"""
+
+import argparse
+import json
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+
+import run_case  # noqa: E402
+
+DIRECTED = {"ul_regs": "regs"}
+CASES = os.path.join(HERE, "tests", "cases")
+MODEL = os.path.join(HERE, "model")
+GENERATOR = os.path.join(MODEL, "ykp_ul_gen.py")
+CHECKER = os.path.join(MODEL, "ykp_ul_check.py")
+CLOSING = re.compile(r"^(\d+) passed, (\d+) failed\s*$")
+BENCH_FOLDERS = ("rtl", os.path.join("rtl", "chk"), os.path.join("dv", "tb"), os.path.join("dv", "ul", "tb"))
+RECORD_BYTES = 64
+
+
+def run(command, log=None):
+    return run_case.run(command, log=log, cwd=ROOT)
+
+
+def closing_line(text):
+    closing = None
+    for line in text.splitlines():
+        match = CLOSING.match(line.strip())
+        if match:
+            closing = (int(match.group(1)), int(match.group(2)))
+    return closing
+
+
+def generate(case_path, outdir):
+    code, text = run([sys.executable, GENERATOR, case_path, outdir], log=os.path.join(outdir, "gen.log"))
+    if code != 0:
+        print(text[-4000:])
+        print(f"generator failed with exit code {code}")
+        return False
+    for needed in ("mem.hex", "apb.txt", "run.txt", "layout.json"):
+        if not os.path.exists(os.path.join(outdir, needed)):
+            print(f"generator wrote no {needed}")
+            return False
+    return True
+
+
+def read_log(outdir):
+    """Write bursts, responses and records of the run from the testbench's AXI log."""
+    events = []
+    path = os.path.join(outdir, "axi_log.txt")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "RESET":
+                events.clear()
+            elif words[0] == "AW":
+                events.append(("AW", int(words[1]), int(words[2], 16), int(words[3]), int(words[4])))
+            elif words[0] == "AR":
+                events.append(("AR", int(words[1]), int(words[2], 16), int(words[3]), int(words[4])))
+            elif words[0] == "B":
+                events.append(("B", int(words[1]), int(words[2], 16), int(words[3]), int(words[4]), int(words[5])))
+            elif words[0] == "RECORD":
+                events.append(("RECORD",) + tuple(int(word) for word in words[1:8]) + (int(words[8], 16),))
+    return events
+
+
+def order_checks(outdir):
+    """Every write lands in an output region or a ring, and an item's record is issued after the
+    responses of all its output writes. Returns (checks, failures, per-item cycle lines)."""
+    events = read_log(outdir)
+    if events is None:
+        return 0, ["no axi_log.txt from the testbench"], []
+    with open(os.path.join(outdir, "layout.json")) as handle:
+        layout = json.load(handle)
+    regions = layout["outputs"]
+    rings = {ring["cell"]: (ring["base"], RECORD_BYTES << min(ring["log2"], 12)) for ring in layout["rings"]}
+    failures = []
+    checks = 0
+
+    def region_of(address):
+        for region in regions:
+            if region["base"] <= address < region["base"] + region["bytes"]:
+                return region
+        return None
+
+    def ring_of(address):
+        for cell, (base, size) in rings.items():
+            if base <= address < base + size:
+                return cell
+        return None
+
+    # subcarriers and data rows of every item, for the read beats it costs
+    shape = {}
+    for region in regions:
+        rows = region["bytes"] // (4 * region["m"])
+        first = 5 if region["ext_cp"] else 6
+        for slot, count in ((0, first), (1, rows - first)):
+            shape[(region["cell"], region["desc"], region["alloc"], slot)] = (region["m"], count)
+
+    # last output response per (cell, descriptor, allocation, slot)
+    last_response = {}
+    previous = {}
+    record_issue = {}
+    descriptor = {cell: 0 for cell in rings}
+    cycles = []
+    for event in events:
+        if event[0] == "AW":
+            _, ident, address, beats, cycle = event
+            checks += 1
+            end = address + 16 * beats - 1
+            if ring_of(address) is not None:
+                record_issue[address] = cycle
+                continue
+            region = region_of(address)
+            if region is None or region_of(end) is not region:
+                failures.append(f"write of {beats} beats at 0x{address:010x} (ID {ident}) outside every output region")
+                continue
+            if region["cell"] != ident:
+                failures.append(f"output write at 0x{address:010x} carries ID {ident}, cell {region['cell']}")
+        elif event[0] == "B":
+            _, ident, address, beats, resp, cycle = event
+            region = region_of(address)
+            if region is None:
+                continue
+            rows_slot0 = 5 if region["ext_cp"] else 6
+            row = (address - region["base"]) // (4 * region["m"])
+            slot = 0 if row < rows_slot0 else 1
+            key = (region["cell"], region["desc"], region["alloc"], slot)
+            last_response[key] = max(last_response.get(key, 0), cycle)
+        elif event[0] == "RECORD":
+            cell, sequence, kind, alloc, slot, since, cycle, address = event[1:]
+            if kind == 1:
+                key = (cell, descriptor[cell], alloc, slot)
+                issued = record_issue.get(address)
+                checks += 1
+                if issued is None:
+                    failures.append(f"cell {cell} record {sequence} answered with no write address seen")
+                elif key in last_response and last_response[key] >= issued:
+                    failures.append(f"cell {cell} allocation {alloc} slot {slot}: record issued at cycle {issued}, "
+                                    f"an output write answered at cycle {last_response[key]}")
+                step = cycle - previous[cell] if cell in previous else None
+                m, rows = shape.get(key, (0, 0))
+                beats = 3 * m + rows * m
+                line = (f"cell {cell} descriptor {descriptor[cell]} allocation {alloc} slot {slot}: "
+                        f"{since} cycles from DRING_PROD")
+                if step is not None:
+                    line += f", {step} since the previous record, {beats} read beats, {step - beats} over them"
+                cycles.append((line, m // 12, step, beats))
+            else:
+                descriptor[cell] += 1
+            previous[cell] = cycle
+    return checks, failures, cycles
+
+
+# error and abort tests: a case played with one fault, checked against the rules of the
+# interface specification rather than the model
+SPEC_TESTS = {
+    "ul_err_grid": {"case": "ul_tb_errors", "fault": "grid_read", "desc": 0, "alloc": 1, "slot": 0},
+    "ul_err_output": {"case": "ul_tb_errors", "fault": "output_write", "desc": 0, "alloc": 1, "slot": 1},
+    "ul_err_record": {"case": "ul_tb_errors", "fault": "record_write", "index": 2},
+    "ul_err_fetch": {"case": "ul_tb_errors", "fault": "descriptor_read", "desc": 1},
+    "ul_err_table": {"case": "ul_tb_errors", "fault": "table_read", "desc": 1},
+    "ul_abort": {"case": "ul_tb_mixed", "fault": "abort", "cell": 0, "after": 15000},
+}
+FAULT_CELL = 0
+REG_OFFSET = {"CTRL": 0x00, "STATUS": 0x04, "IRQ_STATUS": 0x08, "DRING_CONS": 0x20, "RRING_WR": 0x30,
+              "CNT_ITEMS": 0x44, "CNT_DROPPED": 0x48, "CNT_DESC_ERROR": 0x4C, "CNT_ALLOC_ERROR": 0x50,
+              "CNT_RD_ERROR": 0x54, "CNT_WR_ERROR": 0x58, "CNT_RPT_ERROR": 0x5C, "CNT_EXPIRED": 0x60}
+CELL_BASE = (0x100, 0x200)
+
+
+def placed_case(case_path):
+    sys.path.insert(0, MODEL)
+    import ykp_ul_common as common
+    import ykp_ul_gen as gen
+
+    return common, gen.place(common.load_case(case_path))
+
+
+def fault_setup(spec, case_path, outdir):
+    """Run-file lines and plusargs of the fault, and the records each cell must reach."""
+    common, case = placed_case(case_path)
+    cells = {cell["cell"]: cell for cell in case["cells"]}
+    cell = cells[FAULT_CELL]
+    counts = {number: sum(2 * len(desc["allocations"]) + 1 for desc in entry["descriptors"])
+              for number, entry in cells.items()}
+    lines, plusargs = [], []
+    fault = spec["fault"]
+    if fault == "grid_read":
+        desc = cell["descriptors"][spec["desc"]]
+        slot = desc["allocations"][spec["alloc"]]["slots"][spec["slot"]]
+        address = (desc["grid_addr"] + common.dmrs_symbol(desc["cp"] == "extended", spec["slot"]) * desc["stride"]
+                   + 16 * common.RB_SUBCARRIERS * slot["first_rb"])
+        lines.append(f"AXI_READ_ERROR {address:010x} 2")
+    elif fault == "output_write":
+        desc = cell["descriptors"][spec["desc"]]
+        alloc = desc["allocations"][spec["alloc"]]
+        row = common.output_symbol_base(desc["cp"] == "extended", spec["slot"])
+        address = alloc["out_addr"][0] + 4 * row * common.RB_SUBCARRIERS * alloc["num_rb"]
+        lines.append(f"AXI_WRITE_ERROR {address:010x} 2")
+    elif fault == "record_write":
+        lines.append(f"AXI_WRITE_ERROR {cell['rring_base'] + 64 * spec['index']:010x} 2")
+        counts[FAULT_CELL] -= 1
+    elif fault in ("descriptor_read", "table_read"):
+        desc = cell["descriptors"][spec["desc"]]
+        address = cell["dring_base"] + 16 * spec["desc"] if fault == "descriptor_read" else desc["table_addr"]
+        lines.append(f"AXI_READ_ERROR {address:010x} 2")
+        counts[FAULT_CELL] = sum(2 * len(entry["allocations"]) + 1 for entry in cell["descriptors"][:spec["desc"]])
+    elif fault == "abort":
+        plusargs += [f"+abort_cell={spec['cell']}", f"+abort_after={spec['after']}"]
+    run_path = os.path.join(outdir, "run.txt")
+    with open(run_path) as handle:
+        kept = [line for line in handle.read().splitlines() if not line.startswith("RECORDS")]
+    kept += [f"RECORDS {number} {count}" for number, count in sorted(counts.items())]
+    with open(run_path, "w") as handle:
+        handle.write("\n".join(kept + lines) + "\n")
+    return case, plusargs
+
+
+def read_records(outdir):
+    """Record writes in response order: (cell, address, error, fields of word 0)."""
+    records = []
+    with open(os.path.join(outdir, "records.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            error = words[0] == "E"
+            if error:
+                words = words[1:]
+            word0 = int(words[2], 16)
+            records.append({"cell": int(words[0]), "address": int(words[1], 16), "error": error,
+                            "seq": word0 & 0xFFFF, "type": (word0 >> 16) & 0xFF, "overflow": (word0 >> 24) & 1,
+                            "tag": (word0 >> 32) & 0xFFFF, "alloc": (word0 >> 48) & 0xF, "slot": (word0 >> 52) & 1,
+                            "status": (word0 >> 56) & 0xFF, "counts": [(word0 >> (64 + 8 * k)) & 0xFF for k in range(4)],
+                            "index": (word0 >> 96) & 0xFFFF, "words": [int(word, 16) for word in words[2:6]]})
+    return records
+
+
+def read_regs(outdir):
+    regs = {}
+    with open(os.path.join(outdir, "regs.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2:
+                regs[int(words[0], 16)] = int(words[1], 16)
+    return regs
+
+
+def spec_checks(spec, case, outdir):
+    """Checks of a fault test from the interface specification. Returns (checks, failures)."""
+    failures = []
+    checks = [0]
+
+    def expect(what, observed, expected):
+        checks[0] += 1
+        if observed != expected:
+            failures.append(f"{what}: expected {expected}, observed {observed}")
+
+    if not os.path.exists(os.path.join(outdir, "records.txt")) or not os.path.exists(os.path.join(outdir, "regs.txt")):
+        return 0, ["the testbench wrote no records.txt or regs.txt"]
+    records = read_records(outdir)
+    regs = read_regs(outdir)
+
+    def reg(cell, name):
+        return regs.get(CELL_BASE[cell] + REG_OFFSET[name], -1)
+
+    fault = spec["fault"]
+    for cell in case["cells"]:
+        number = cell["cell"]
+        written = [record for record in records if record["cell"] == number and not record["error"]]
+        failed = [record for record in records if record["cell"] == number and record["error"]]
+        descs = cell["descriptors"]
+        faulty = number == FAULT_CELL and fault != "abort" or fault == "abort" and number == spec["cell"]
+
+        # sequence numbers rise by one, except past a lost record; a record rewritten after a
+        # failed one counts once
+        latest = {record["seq"]: record for record in written}
+        own = [latest[sequence] for sequence in sorted(latest)]
+        sequences = [record["seq"] for record in own]
+        lost = []
+        if fault == "record_write" and number == FAULT_CELL:
+            expect(f"cell {number} record writes answered with an error", len(failed), 1)
+            lost = [spec["index"]]
+        else:
+            expect(f"cell {number} records written twice", len(written), len(own))
+        expected_sequences = [value for value in range(len(own) + len(lost)) if value not in lost]
+        expect(f"cell {number} sequence numbers", sequences, expected_sequences)
+        expect(f"cell {number} overflow flags", sum(record["overflow"] for record in own), 0)
+
+        # records per descriptor in order: items, then the summary
+        position = 0
+        held = len(descs)
+        if faulty and fault in ("descriptor_read", "table_read"):
+            held = spec["desc"]
+        for index, desc in enumerate(descs[:held]):
+            allocations = len(desc["allocations"])
+            items = []
+            while position < len(own) and own[position]["type"] == 1:
+                items.append(own[position])
+                position += 1
+            summary = own[position] if position < len(own) else None
+            position += 1
+            if summary is None or summary["type"] != 2:
+                failures.append(f"cell {number} descriptor {index}: no summary after its item records")
+                checks[0] += 1
+                break
+            expect(f"cell {number} descriptor {index} summary tag", summary["tag"], desc["tag"])
+            expect(f"cell {number} descriptor {index} summary index", summary["index"], index)
+            expect(f"cell {number} descriptor {index} summary counts add up", sum(summary["counts"]), 2 * allocations)
+            aborted = bool(summary["status"] & 0x10)
+            if fault == "abort" and faulty:
+                expect(f"cell {number} descriptor {index} summary status", summary["status"] & ~0x10, 0)
+                for item in items:
+                    expect(f"cell {number} descriptor {index} item {item['alloc']}/{item['slot']} status",
+                           item["status"] & ~0x10, 0)
+                if not aborted:
+                    expect(f"cell {number} descriptor {index} item records", len(items), 2 * allocations)
+                continue
+            expect(f"cell {number} descriptor {index} summary status", summary["status"], 0)
+            expect(f"cell {number} descriptor {index} summary processed", summary["counts"][0], 2 * allocations)
+            expect(f"cell {number} descriptor {index} item order", [(item["alloc"], item["slot"]) for item in items],
+                   [(alloc, slot) for alloc in range(allocations) for slot in (0, 1)])
+            for item in items:
+                status = 0
+                if faulty and index == spec.get("desc") and item["alloc"] == spec.get("alloc") \
+                        and item["slot"] == spec.get("slot"):
+                    status = {"grid_read": 0x02, "output_write": 0x04}[fault]
+                expect(f"cell {number} descriptor {index} item {item['alloc']}/{item['slot']} status",
+                       item["status"], status)
+                expect(f"cell {number} descriptor {index} item {item['alloc']}/{item['slot']} tag",
+                       item["tag"], desc["tag"])
+        expect(f"cell {number} records beyond its descriptors", len(own) - position, 0)
+
+        # registers
+        irq = reg(number, "IRQ_STATUS")
+        if not faulty:
+            expect(f"cell {number} IRQ_STATUS", irq, 0x01)
+            expect(f"cell {number} STATUS", reg(number, "STATUS"), 0x01)
+            continue
+        items_total = sum(2 * len(desc["allocations"]) for desc in descs)
+        if fault == "grid_read":
+            expect("CNT_RD_ERROR", reg(number, "CNT_RD_ERROR"), 1)
+            expect("CNT_ITEMS", reg(number, "CNT_ITEMS"), items_total)
+            expect("IRQ_STATUS", irq, 0x03)
+        elif fault == "output_write":
+            expect("CNT_WR_ERROR", reg(number, "CNT_WR_ERROR"), 1)
+            expect("CNT_ITEMS", reg(number, "CNT_ITEMS"), items_total)
+            expect("IRQ_STATUS", irq, 0x03)
+        elif fault == "record_write":
+            expect("CNT_RPT_ERROR", reg(number, "CNT_RPT_ERROR"), 1)
+            expect("STATUS", reg(number, "STATUS"), 0x09)
+            expect("IRQ_STATUS", irq, 0x09)
+            expect("RRING_WR", reg(number, "RRING_WR"), len(own))
+            # slots below RRING_WR hold the records in rising sequence order
+            ring = [record for record in own if record["address"] >= cell["rring_base"]]
+            final = {}
+            for record in ring:
+                final[(record["address"] - cell["rring_base"]) // 64] = record["seq"]
+            expect("ring slots after the rewrite", [final.get(slot) for slot in range(len(own))],
+                   [slot if slot < spec["index"] else slot + 1 for slot in range(len(own))])
+        elif fault in ("descriptor_read", "table_read"):
+            expect("CTRL", reg(number, "CTRL"), 0)
+            expect("STATUS", reg(number, "STATUS") & 0x0F, 0x04)
+            expect("IRQ_STATUS", irq & 0x04, 0x04)
+            expect("DRING_CONS", reg(number, "DRING_CONS"), spec["desc"])
+        elif fault == "abort":
+            expect("CTRL", reg(number, "CTRL"), 0)
+            expect("STATUS", reg(number, "STATUS") & 0x03, 0)
+            expect("IRQ_STATUS abort done", irq & 0x20, 0x20)
+    return checks[0], failures
+
+
+def read_checks(case_path, outdir):
+    """Every word of the grid, descriptor ring and allocation tables is read as often as the
+    interface specification says: each item's DMRS three times and its data once, each descriptor
+    and each valid descriptor's table once, in grid bursts that stay within one chunk."""
+    events = read_log(outdir)
+    if events is None:
+        return 0, ["no axi_log.txt from the testbench"]
+    common, case = placed_case(case_path)
+    import ykp_ul_records as records
+
+    expected = {}
+    chunks = {}
+
+    def add(address, count, chunk=None):
+        expected[address] = expected.get(address, 0) + count
+        if chunk is not None:
+            chunks[address] = chunk
+
+    for cell in case["cells"]:
+        if not cell["enable"]:
+            continue
+        size = 1 << cell["dring_log2"]
+        for number, desc in enumerate(cell["descriptors"]):
+            add(cell["dring_base"] + 16 * (number % size), 1)
+            if not records.descriptor_valid(desc):
+                continue
+            for index in range(len(desc["allocations"])):
+                for word in range(4):
+                    add(desc["table_addr"] + 64 * index + 16 * word, 1)
+            ext_cp = desc["cp"] == "extended"
+            for index, alloc in enumerate(desc["allocations"]):
+                if not records.allocation_valid(alloc):
+                    continue
+                m = common.RB_SUBCARRIERS * alloc["num_rb"]
+                for slot in (0, 1):
+                    first = common.RB_SUBCARRIERS * alloc["slots"][slot]["first_rb"]
+                    symbols = [(common.dmrs_symbol(ext_cp, slot), 3)]
+                    symbols += [(common.data_symbol(ext_cp, slot, row), 1)
+                                for row in range(common.data_symbol_count(ext_cp, alloc["shortened"], slot))]
+                    for symbol, count in symbols:
+                        base = desc["grid_addr"] + symbol * desc["stride"] + 16 * first
+                        for k in range(m):
+                            add(base + 16 * k, count, (base, k // common.CHUNK_SUBCARRIERS))
+    observed = {}
+    failures = []
+    checks = 0
+    for event in events:
+        if event[0] != "AR":
+            continue
+        _, ident, address, beats, _ = event
+        checks += 1
+        # ID 0 carries grid reads and ID 1 descriptor and table reads
+        if (address in chunks) != (ident == 0) and address in expected:
+            failures.append(f"read of {beats} beats at 0x{address:010x} with ID {ident}")
+        if ident == 0 and address in chunks and address + 16 * (beats - 1) in chunks \
+                and chunks[address] != chunks[address + 16 * (beats - 1)]:
+            failures.append(f"grid read of {beats} beats at 0x{address:010x} crosses a chunk boundary")
+        for beat in range(beats):
+            word = address + 16 * beat
+            observed[word] = observed.get(word, 0) + 1
+    wrong = sorted(word for word in set(expected) | set(observed) if expected.get(word, 0) != observed.get(word, 0))
+    checks += len(expected)
+    for word in wrong[:20]:
+        failures.append(f"word 0x{word:010x} read {observed.get(word, 0)} times, expected {expected.get(word, 0)}")
+    if len(wrong) > 20:
+        failures.append(f"{len(wrong) - 20} more words read a wrong number of times")
+    return checks, failures
+
+
+def model_check(label, outdir, extra):
+    """Outputs and records against the fixed-point model."""
+    if not os.path.exists(CHECKER):
+        print(f"{label}: no checker {os.path.relpath(CHECKER, ROOT)}, the outputs are not compared")
+        return False
+    if not os.path.exists(os.path.join(outdir, "dump.hex")):
+        print(f"{label}: the testbench wrote no dump.hex")
+        return False
+    code, text = run([sys.executable, CHECKER, outdir] + extra, log=os.path.join(outdir, "check.log"))
+    for line in text.splitlines()[-60:]:
+        print(line)
+    lines = [line.strip() for line in text.splitlines() if line.strip()]
+    if code != 0 or not lines or lines[-1] != "PASS":
+        print(f"{label}: checker reports a mismatch or did not finish (exit code {code})")
+        return False
+    return True
+
+
+def simulate(args, label, outdir, plusargs):
+    if args.sim_cmd:
+        command = args.sim_cmd + " " + " ".join(shlex.quote(word) for word in plusargs)
+    else:
+        builddir = os.path.join(ROOT, args.build, "verilator")
+        os.makedirs(builddir, exist_ok=True)
+        binary = run_case.verilator_build(builddir, args.filelist, top="ykp_ul_tb", folders=BENCH_FOLDERS)
+        if binary is None:
+            return None
+        command = [binary] + plusargs + ["+verilator+error+limit+1000000", f"+verilator+seed+{args.seed}",
+                                         "+verilator+rand+reset+2"]
+    return run(command, log=os.path.join(outdir, "sim.log"))
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("test")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sim-cmd", default="", help="simulator command; Verilator when empty")
+    parser.add_argument("--plusarg", action="append", default=[], help="extra plusarg, such as +axi_latency=1000")
+    parser.add_argument("--tag", default="", help="suffix of the run folder")
+    parser.add_argument("--fixed-cost", action="store_true", help="check the per-item cost over the read beats")
+    parser.add_argument("--filelist", default=os.path.join("dv", "ul", "tb", "tb.f"), help="file list for Verilator")
+    parser.add_argument("--build", default=os.path.join("build", "ul"), help="folder for the runs and the Verilator build")
+    args = parser.parse_args(argv)
+
+    label = f"{args.test}_s{args.seed}{args.tag}" + ("" if args.sim_cmd else "_verilator")
+    outdir = os.path.join(ROOT, args.build, label)
+    os.makedirs(outdir, exist_ok=True)
+    for stale in ("dump.hex", "regs.txt", "axi_log.txt", "sim.log", "check.log"):
+        if os.path.exists(os.path.join(outdir, stale)):
+            os.remove(os.path.join(outdir, stale))
+
+    plusargs = [f"+seed={args.seed}"]
+    is_case = args.test not in DIRECTED
+    spec = SPEC_TESTS.get(args.test)
+    if spec is not None:
+        case_path = os.path.join(CASES, spec["case"] + ".json")
+        if not generate(case_path, outdir):
+            print(f"{label}: FAIL (generation)")
+            print("0 passed, 1 failed")
+            return 1
+        # the closing register values of a fault run follow from its outcome, which the checker
+        # recomputes
+        os.remove(os.path.join(outdir, "apb_end.txt"))
+        case, extra = fault_setup(spec, case_path, outdir)
+        plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"] + extra
+    elif is_case:
+        case_path = os.path.join(CASES, args.test + ".json")
+        if not os.path.exists(case_path):
+            print(f"no case {os.path.relpath(case_path, ROOT)}")
+            print(f"{label}: FAIL")
+            print("0 passed, 1 failed")
+            return 1
+        if not generate(case_path, outdir):
+            print(f"{label}: FAIL (generation)")
+            print("0 passed, 1 failed")
+            return 1
+        with open(case_path) as handle:
+            bench = json.load(handle).get("testbench", {})
+        plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"] + list(bench.get("plusargs", []))
+    else:
+        plusargs.append(f"+test={DIRECTED[args.test]}")
+    plusargs += args.plusarg
+
+    result = simulate(args, label, outdir, plusargs)
+    if result is None:
+        print(f"{label}: FAIL (build)")
+        print("0 passed, 1 failed")
+        return 1
+    code, text = result
+    closing = closing_line(text)
+    reported = sum(1 for line in text.splitlines() if line.startswith(("%Error", "ERROR")))
+    shown = 0
+    for line in text.splitlines():
+        if line.startswith(("%Error", "ERROR", "cell ", "case ", "test ", "item ")) and shown < 200:
+            print(line)
+            shown += 1
+    ok = code == 0 and closing is not None and closing[1] == 0 and closing[0] > 0 and reported == 0
+    if closing is None:
+        print(f"{label}: the simulation printed no closing line (exit code {code})")
+    else:
+        print(f"{label}: testbench {closing[0]} checks passed, {closing[1]} failed, {reported} errors reported, "
+              f"exit code {code}")
+
+    if spec is not None:
+        checks, failures = spec_checks(spec, case, outdir)
+        for line in failures[:80]:
+            print(f"spec: {line}")
+        print(f"{label}: {checks} checks from the interface specification, {len(failures)} failed")
+        if failures or checks == 0:
+            ok = False
+        ok = model_check(label, outdir, ["--case", case_path]) and ok
+    elif is_case:
+        ok = model_check(label, outdir, []) and ok
+
+        # ordering of records after their outputs, and stray writes
+        checks, failures, cycles = order_checks(outdir)
+        if not any(word.startswith("+reset_after") for word in plusargs):
+            read_count, read_failures = read_checks(case_path, outdir)
+            checks += read_count
+            failures += read_failures
+        for line in failures[:50]:
+            print(f"order: {line}")
+        for line, _, _, _ in cycles:
+            print(f"item {line}")
+        if args.fixed_cost:
+            # the per-item budget over the reads: 600 cycles for a full-band item and 300 for a small
+            # one; items of other sizes and the first of a cell are only reported
+            for line, num_rb, step, beats in cycles:
+                limit = 600 if num_rb == 100 else 300 if 0 < num_rb <= 24 else None
+                if limit is None or step is None:
+                    continue
+                checks += 1
+                if step - beats > limit:
+                    failures.append(f"fixed cost over {limit} cycles: {line}")
+                    print(f"order: fixed cost over {limit} cycles: {line}")
+        print(f"{label}: {checks} write and record ordering checks, {len(failures)} failed")
+        if failures or checks == 0:
+            ok = False
+
+    print(f"{label}: {'PASS' if ok else 'FAIL'} (log {os.path.relpath(os.path.join(outdir, 'sim.log'), ROOT)})")
+    print("1 passed, 0 failed" if ok else "0 passed, 1 failed")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
