@@ -51,6 +51,7 @@ module ykp_ul_host_fetch
   desc_t [NumCells-1:0] desc_q;
   logic [NumCells-1:0][NumDescSlots-1:0] slot_used_q;
   logic [NumCells-1:0][RingIdxW-1:0] cons_q;
+  addr_t [NumCells-1:0] entry_addr_q;
   logic [NumCells-1:0] discard_q;
   logic [NumCells-1:0] read_error_q;
   logic [NumCells-1:0][FetchBeatsW-1:0] beat_count_q;
@@ -127,9 +128,7 @@ module ykp_ul_host_fetch
         req_cell_q  <= req_pick;
         req_last_q  <= req_pick;
         if (state_q[req_pick] == FetchDescReq) begin
-          req_addr_q <= dring_base[req_pick] + addr_t'({ring_slot(
-              cons_q[req_pick][RingLog2Max-1:0], dring_log2[req_pick]
-          ), 4'd0});
+          req_addr_q  <= entry_addr_q[req_pick];
           req_beats_q <= FetchBeatsW'(1);
         end else begin
           req_addr_q  <= desc_q[req_pick].table_addr;
@@ -295,6 +294,16 @@ module ykp_ul_host_fetch
     always_ff @(posedge clk) begin
       if (beat_here && state_q[c] == FetchAllocWait && beat_count_q[c][1:0] != 2'd3) begin
         partial_q[c][beat_count_q[c][1:0]] <= beat_data_q;
+      end
+    end
+
+    // entry address kept ready ahead of the request, off the request mux's path
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_addr_q[c] <= '0;
+      end else begin
+        entry_addr_q[c] <= dring_base[c] +
+            addr_t'({ring_slot(cons_q[c][RingLog2Max-1:0], dring_log2[c]), 4'd0});
       end
     end
 

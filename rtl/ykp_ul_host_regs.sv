@@ -139,46 +139,44 @@ module ykp_ul_host_regs
     end
   end
 
-  // read mux
-  always_comb begin
-    read_data = '0;
-    if (decode_kind == AccId) begin
-      read_data = BlockId;
-    end else if (decode_kind == AccCell) begin
-      unique case (decode_index)
-        RegIndexW'(RegCtrl): read_data = ApbDataW'({abort_q[decode_cell], enable_q[decode_cell]});
-        RegIndexW'(RegStatus):
-        read_data = ApbDataW'({
-          held[decode_cell],
-          report_error_q[decode_cell],
-          fetch_error_q[decode_cell],
-          abort_q[decode_cell],
-          enable_q[decode_cell]
-        });
-        RegIndexW'(RegIrqStatus): read_data = ApbDataW'(irq_status_q[decode_cell]);
-        RegIndexW'(RegIrqEnable): read_data = ApbDataW'(irq_enable_q[decode_cell]);
-        RegIndexW'(RegDringBaseLo): read_data = {dring_base_lo_q[decode_cell], 4'd0};
-        RegIndexW'(RegDringBaseHi): read_data = ApbDataW'(dring_base_hi_q[decode_cell]);
-        RegIndexW'(RegDringLog2): read_data = ApbDataW'(dring_log2_q[decode_cell]);
-        RegIndexW'(RegDringProd): read_data = ApbDataW'(dring_prod_q[decode_cell]);
-        RegIndexW'(RegDringCons): read_data = ApbDataW'(dring_cons[decode_cell]);
-        RegIndexW'(RegRringBaseLo): read_data = {rring_base_lo_q[decode_cell], 6'd0};
-        RegIndexW'(RegRringBaseHi): read_data = ApbDataW'(rring_base_hi_q[decode_cell]);
-        RegIndexW'(RegRringLog2): read_data = ApbDataW'(rring_log2_q[decode_cell]);
-        RegIndexW'(RegRringWr): read_data = ApbDataW'(rring_wr[decode_cell]);
-        RegIndexW'(RegRringRd): read_data = ApbDataW'(rring_rd_q[decode_cell]);
-        RegIndexW'(RegBudget): read_data = ApbDataW'(budget_q[decode_cell]);
-        RegIndexW'(RegWeight): read_data = ApbDataW'(weight_q[decode_cell]);
-        RegIndexW'(RegNoiseFloor): read_data = noise_floor_q[decode_cell];
-        default: begin
-          for (int k = 0; k < NumCounters; k++) begin
-            if (decode_index == RegIndexW'(RegCntFirst + k)) begin
-              read_data = ApbDataW'(counter_q[decode_cell][k]);
-            end
-          end
-        end
-      endcase
+  // read mux: every register word is formed from flops first, so only the address bits steer
+  // the final selection
+  logic [NumCells-1:0][31:0][ApbDataW-1:0] cell_words;
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_words
+    always_comb begin
+      cell_words[c] = '0;
+      cell_words[c][RegCtrl] = ApbDataW'({abort_q[c], enable_q[c]});
+      cell_words[c][RegStatus] = ApbDataW'({
+        held[c], report_error_q[c], fetch_error_q[c], abort_q[c], enable_q[c]
+      });
+      cell_words[c][RegIrqStatus] = ApbDataW'(irq_status_q[c]);
+      cell_words[c][RegIrqEnable] = ApbDataW'(irq_enable_q[c]);
+      cell_words[c][RegDringBaseLo] = {dring_base_lo_q[c], 4'd0};
+      cell_words[c][RegDringBaseHi] = ApbDataW'(dring_base_hi_q[c]);
+      cell_words[c][RegDringLog2] = ApbDataW'(dring_log2_q[c]);
+      cell_words[c][RegDringProd] = ApbDataW'(dring_prod_q[c]);
+      cell_words[c][RegDringCons] = ApbDataW'(dring_cons[c]);
+      cell_words[c][RegRringBaseLo] = {rring_base_lo_q[c], 6'd0};
+      cell_words[c][RegRringBaseHi] = ApbDataW'(rring_base_hi_q[c]);
+      cell_words[c][RegRringLog2] = ApbDataW'(rring_log2_q[c]);
+      cell_words[c][RegRringWr] = ApbDataW'(rring_wr[c]);
+      cell_words[c][RegRringRd] = ApbDataW'(rring_rd_q[c]);
+      cell_words[c][RegBudget] = ApbDataW'(budget_q[c]);
+      cell_words[c][RegWeight] = ApbDataW'(weight_q[c]);
+      cell_words[c][RegNoiseFloor] = noise_floor_q[c];
+      for (int k = 0; k < NumCounters; k++) begin
+        cell_words[c][RegCntFirst+k] = ApbDataW'(counter_q[c][k]);
+      end
     end
+  end
+
+  always_comb begin
+    unique case (decode_kind)
+      AccId:   read_data = BlockId;
+      AccCell: read_data = cell_words[decode_cell][decode_index];
+      default: read_data = '0;
+    endcase
   end
 
   // access phase

@@ -83,6 +83,7 @@ module ykp_ul_sched_cell
   logic ran_out_q;
   logic aborted_q;
   logic [BudgetW-1:0] budget_left_q;
+  logic expired_q;
 
   held_t head;
   held_t pushed;
@@ -113,18 +114,22 @@ module ykp_ul_sched_cell
     pushed.alloc_count = push_alloc_count;
   end
 
-  // budget: one counter, owned by the descriptor issuing items
+  // budget, one counter owned by the descriptor issuing items
   assign activate_head = state_q == CellStart && !head.active;
   assign activate_next = count_q == 2'd2 && head_done && !held_q[1].active;
-  assign expired = budget_left_q == '0;
+  assign expired = expired_q;
 
+  // the zero test is registered to keep it off the note path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       budget_left_q <= '0;
+      expired_q <= 1'b1;
     end else if ((activate_head && !head.error) || (activate_next && !held_q[1].error)) begin
       budget_left_q <= budget;
+      expired_q <= budget == '0;
     end else if (budget_left_q != '0) begin
       budget_left_q <= budget_left_q - 1'b1;
+      expired_q <= budget_left_q == BudgetW'(1);
     end
   end
 
