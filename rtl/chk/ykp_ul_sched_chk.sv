@@ -28,6 +28,8 @@ module ykp_ul_sched_chk
     input logic [NumCells-1:0] member,
     input logic grant,
     input cell_t grant_cell,
+    input logic replenish,
+    input logic [NumCells-1:0][CellWeightW-1:0] weight,
     input logic [NumCells-1:0][CreditW-1:0] credit
 );
 
@@ -39,6 +41,8 @@ module ykp_ul_sched_chk
   logic [NumCells-1:0] any_q;
   logic [NumCells-1:0][KeyW-1:0] last_key_q;
   logic [NumCells-1:0] joined_q;
+  logic [NumCells-1:0][CreditW-1:0] last_quantum_q;
+  logic [NumCells-1:0] cleared_q;
   logic [NumCells-1:0][1:0] other_grants_q;
 
   assign note_take = note_valid && note_ready;
@@ -135,6 +139,28 @@ module ykp_ul_sched_chk
         !busy[c] |-> !(note_valid && note.cell_id == cell_t'(c)) && !(out_valid && out_cell == cell_t'(c)));
 
     // deficit bound
+    logic [CreditW-1:0] quantum;
+    assign quantum = CreditW'((weight[c] == '0) ? CellWeightW'(1) : weight[c]) * CreditW'(MaxRb);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        last_quantum_q[c] <= '0;
+        cleared_q[c] <= 1'b0;
+      end else begin
+        cleared_q[c] <= decide && !eligible[c];
+        if (decide && eligible[c] && ((eligible & ~member) != '0 || replenish)) begin
+          last_quantum_q[c] <= quantum;
+        end
+      end
+    end
+
+    ap_credit_quantum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit[c] <= last_quantum_q[c] + CreditW'(MaxRb - 1));
+
+    ap_credit_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) cleared_q[c] |-> credit[c] == '0);
+
     ap_credit_max :
     assert property (@(posedge clk) disable iff (!rst_n) credit[c] <= CreditW'(CreditMax));
 
@@ -188,5 +214,7 @@ bind ykp_ul_sched ykp_ul_sched_chk #(
     .member         (u_arb.member_q),
     .grant          (grant),
     .grant_cell     (grant_cell),
+    .replenish      (replenish),
+    .weight         (ctl.weight),
     .credit         (credit)
 );
