@@ -91,7 +91,9 @@ module ykp_ul_ctl_tb;
   int rd_stall = 30;
   always_ff @(posedge clk) fetch.req_ready <= rst_n && ($urandom % 100 >= rd_stall);
   always @(posedge clk) begin
-    if (rst_n && fetch.req_valid && fetch.req_ready) begin
+    if (!rst_n) begin
+      reqs.delete();
+    end else if (fetch.req_valid && fetch.req_ready) begin
       req_t r;
       r.addr = fetch.req_addr;
       r.beats = fetch.req_beats;
@@ -108,13 +110,14 @@ module ykp_ul_ctl_tb;
         req_t r;
         r = reqs.pop_front();
         repeat ($urandom % 20) @(posedge clk);
-        for (int i = 0; i < r.beats; i++) begin
+        for (int i = 0; i < r.beats && rst_n; i++) begin
           logic [39:0] a;
           a = r.addr + 16 * i;
           while ($urandom % 4 == 0) begin
             fetch.rsp_valid <= 0;
             @(posedge clk);
           end
+          if (!rst_n) break;
           fetch.rsp_valid <= 1;
           fetch.rsp_data  <= rd_mem(a);
           fetch.rsp_cell  <= r.cell_id;
@@ -771,6 +774,63 @@ module ykp_ul_ctl_tb;
                window_rb[1]);
       check(window_rb[1] >= 2 * window_rb[0] && window_rb[0] >= 300, "weighted shares");
       wait_idle(400000);
+    end
+
+    // reset in mid-traffic, then an access in the first cycle after it
+    begin
+      int cons1;
+      pipe_stall = 90;
+      apb_read(12'h220, rdata, rerr);
+      cons1 = rdata;
+      for (int k = 0; k < 4; k++) begin
+        automatic int idx = (cons1 + k) % 65536;
+        mem[(40'h2000+16*(idx%16))>>4] =
+            make_desc(40'h60000, 24'd19200, 40'h200000, 16, 0, 300 + k);
+      end
+      apb_write(12'h21C, (cons1 + 4) % 65536);
+      repeat (300) @(posedge clk);
+      check(ctl.sched_busy[1], "traffic before reset");
+      rst_n <= 0;
+      repeat (3) @(posedge clk);
+      for (int c = 0; c < 2; c++) begin
+        seen[c].delete();
+        want[c].delete();
+        evs[c].delete();
+      end
+      rst_n <= 1;
+      psel <= 1;
+      pwrite <= 0;
+      paddr <= 12'h000;
+      penable <= 0;
+      @(posedge clk);
+      penable <= 1;
+      @(posedge clk);
+      check(prdata == 32'h594B5501 && !pslverr, "read in the first cycle after reset");
+      psel <= 0;
+      penable <= 0;
+      check(!item.valid && !note.valid && !fetch.req_valid && ctl.sched_busy == 0,
+            "idle after reset");
+      apb_read(12'h220, rdata, rerr);
+      check(rdata == 0, "cons after reset");
+      apb_read(12'h238, rdata, rerr);
+      check(rdata == 80000, "budget after reset");
+      apb_read(12'h200, rdata, rerr);
+      check(rdata == 0, "ctrl after reset");
+      begin
+        bit v  [] = '{1, 1};
+        int rb [] = '{10, 10};
+        int rb1[] = '{0, 0};
+        int occ[] = '{0, 0};
+        apb_write(12'h210, 32'h2000);
+        apb_write(12'h218, 4);
+        mem[40'h2000>>4] = make_desc(40'h60000, 24'd19200, 40'h200000, 2, 0, 400);
+        expect_desc(1, 400, 2, v, rb, rb1, occ, 0, 32'h100);
+        apb_write(12'h21C, 1);
+        apb_write(12'h200, 1);
+        repeat (20) @(posedge clk);
+        wait_idle(20000);
+        compare(1);
+      end
     end
 
     $display("%0d passed, %0d failed", checks - errors, errors);
