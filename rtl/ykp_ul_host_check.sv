@@ -64,7 +64,7 @@ module ykp_ul_host_check
     if (out_aligned != '1) common_ok = 1'b0;
   end
 
-  // per slot: band edge, shifts, separability and root
+  // per-slot band edge, shifts, separability and root
   for (genvar s = 0; s < 2; s++) begin : g_slot
     logic [RbW:0] band_end;
     logic [ScW-1:0] width;

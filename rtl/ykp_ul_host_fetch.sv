@@ -153,7 +153,7 @@ module ykp_ul_host_fetch
     return index & mask;
   endfunction
 
-  // descriptor checks; bit 111 is reserved
+  // descriptor checks, bit 111 reserved
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic desc_t parse_desc(input beat_t beat, input logic [RingIdxW-1:0] index,
                                        input logic [DescSlotW-1:0] slot);

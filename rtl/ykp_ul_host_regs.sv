@@ -139,8 +139,8 @@ module ykp_ul_host_regs
     end
   end
 
-  // read mux: every register word is formed from flops first, so only the address bits steer
-  // the final selection
+  // read mux, with every register word formed from flops first so that only the address bits
+  // steer the final selection
   logic [NumCells-1:0][31:0][ApbDataW-1:0] cell_words;
 
   for (genvar c = 0; c < NumCells; c++) begin : g_words

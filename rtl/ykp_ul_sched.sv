@@ -143,10 +143,11 @@ module ykp_ul_sched
   assign alloc.req_desc_slot = lookup_slot_q;
   assign alloc.req_alloc = lookup_alloc_q;
 
-  // deficit-weighted round robin into the item register; a cell still looking up its next
-  // item would otherwise count as not eligible and lose its place in the round
+  // no decision while a cell is still looking up its next item, which would otherwise count as
+  // not eligible and lose its place in the round
   assign decide = !out_valid_q && refilling == '0;
 
+  // deficit-weighted round robin into the item register
   ykp_ul_sched_arb #(
       .CostW      (RbW),
       .QuantumUnit(MaxRb),
@@ -188,7 +189,7 @@ module ykp_ul_sched
 
   assign item.valid = out_valid_q && !ctl.abort[out_cell];
 
-  // records: a cell whose note is refused gives way to the other cell's note
+  // a cell whose note is refused gives way to the other cell's note
   always_comb begin
     if (note_valid[note_sel_q]) note_pick = note_sel_q;
     else note_pick = ~note_sel_q;

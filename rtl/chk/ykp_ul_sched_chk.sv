@@ -87,7 +87,7 @@ module ykp_ul_sched_chk
       head_count[note.cell_id], 1'b0
   }));
 
-  // lookups every cycle at most
+  // lookup latency
   ap_lookup_latency :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_req_valid |-> ##2 alloc_rsp_valid);
 
