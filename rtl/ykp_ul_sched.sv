@@ -175,17 +175,15 @@ module ykp_ul_sched
     end else begin
       if (grant) begin
         out_valid_q <= 1'b1;
-        out_item_q  <= cand[grant_cell];
+        out_item_q <= cand[grant_cell];
+        out_item_q.noise_floor <= ctl.noise_floor[grant_cell];
       end else if (item.fire || (out_valid_q && ctl.abort[out_cell])) begin
         out_valid_q <= 1'b0;
       end
     end
   end
 
-  always_comb begin
-    item.item = out_item_q;
-    item.item.noise_floor = ctl.noise_floor[out_cell];
-  end
+  assign item.item  = out_item_q;
 
   assign item.valid = out_valid_q && !ctl.abort[out_cell];
 

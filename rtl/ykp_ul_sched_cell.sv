@@ -229,8 +229,8 @@ module ykp_ul_sched_cell
     end
   end
 
-  // item fields for the pipeline, with the noise floor added when the item leaves and the
-  // record's valid bit taken separately
+  // item fields for the pipeline, with the noise floor added at the grant and the record's
+  // valid bit taken separately
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic item_t build_item(input alloc_t record);
     item_t built;

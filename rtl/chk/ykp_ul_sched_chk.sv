@@ -36,7 +36,6 @@ module ykp_ul_sched_chk
   localparam int unsigned CreditMax = 15 * MaxRb + MaxRb - 1;
   localparam int unsigned KeyW = AllocW + 1;
 
-  item_t item_fixed;
   logic note_take;
   logic [NumCells-1:0] any_q;
   logic [NumCells-1:0][KeyW-1:0] last_key_q;
@@ -47,15 +46,9 @@ module ykp_ul_sched_chk
 
   assign note_take = note_valid && note_ready;
 
-  // the noise floor follows its register until the item moves
-  always_comb begin
-    item_fixed = item;
-    item_fixed.noise_floor = '0;
-  end
-
   ap_item_hold :
   assert property (@(posedge clk) disable iff (!rst_n) item_valid && !item_fire |=> $stable(
-      item_fixed
+      item
   ) && (item_valid || abort[item.cell_id]));
 
   ap_item_abort :
