@@ -34,7 +34,7 @@ The entries of a descriptor are its allocations in table order, slot 0 before sl
 Items
 -----
 
-An item carries the descriptor's tag, grid address, stride and CP, and the allocation's size, layers, spacing, smoothing length, shortening flag and output addresses. The first resource block, cyclic shifts, root, N_ZC and phase list are those of the item's slot. ``occ_neg`` is the allocation's OCC field in slot 1 and zero in slot 0. ``noise_floor`` is the cell's ``NOISE_FLOOR`` in the cycle of the grant. Every field stays unchanged from the grant until ``fire``.
+An item carries the descriptor's tag, grid address, stride and CP, and the allocation's size, layers, spacing, smoothing length, shortening flag and output addresses. The first resource block, cyclic shifts, root, N_ZC and phase list are those of the item's slot. ``occ_neg`` is the allocation's OCC field in slot 1 and zero in slot 0. Every field stays unchanged from the grant until ``fire``.
 
 An item is issued when the arbiter grants it into the item register, and this is when ``NOISE_FLOOR`` is sampled. The sequencer then goes on to the cell's next entry while the item waits there for ``fire``, so the next candidate is usually ready when the item register empties. An issued item is not subject to expiry any more. It is withdrawn from the item register, and ``item.valid`` falls, only when its cell is aborted.
 
