@@ -1,6 +1,8 @@
 module ykp_ul_host_chk
   import ykp_ul_pkg::*;
-(
+#(
+    parameter int unsigned NumCounters = 8
+) (
     input logic clk,
     input logic rst_n,
 
@@ -32,8 +34,17 @@ module ykp_ul_host_chk
     input logic [NumCells-1:0] units_busy,
     input logic [NumCells-1:0] fetch_busy,
     input logic [NumCells-1:0][IrqW-1:0] irq_status,
-    input logic [NumCells-1:0][IrqW-1:0] irq_enable
+    input logic [NumCells-1:0][IrqW-1:0] irq_enable,
+    input logic [NumCells-1:0][NumCounters-1:0][CountW-1:0] counter,
+    input logic [NumCells-1:0][NumCounters-1:0] counter_event,
+    input logic [NumCells-1:0][NumCounters-1:0] counter_clear
 );
+
+  // counters are predicted from the cycle before, which must be out of reset
+  logic running_q;
+  logic [NumCells-1:0][NumCounters-1:0][CountW-1:0] expected_q;
+
+  always_ff @(posedge clk) running_q <= rst_n;
 
   // apb
   ap_pready_reset :
@@ -103,6 +114,19 @@ module ykp_ul_host_chk
         req_valid && req_cell == cell_t'(c)
     ));
 
+    // counters saturate, and an event in the clearing cycle is counted
+    for (genvar k = 0; k < NumCounters; k++) begin : g_counter
+      always_ff @(posedge clk) begin
+        if (counter_clear[c][k]) expected_q[c][k] <= CountW'(counter_event[c][k]);
+        else if (counter_event[c][k] && counter[c][k] != '1)
+          expected_q[c][k] <= counter[c][k] + 1'b1;
+        else expected_q[c][k] <= counter[c][k];
+      end
+
+      ap_counter :
+      assert property (@(posedge clk) disable iff (!rst_n) running_q |-> counter[c][k] == expected_q[c][k]);
+    end
+
     ap_irq_line :
     assert property (@(posedge clk) disable iff (!rst_n)
         irq[c] == |(irq_status[c] & irq_enable[c]));
@@ -137,5 +161,8 @@ bind ykp_ul_host ykp_ul_host_chk u_chk (
     .units_busy     (units_busy),
     .fetch_busy     (fetch_busy),
     .irq_status     (u_regs.irq_status_q),
-    .irq_enable     (u_regs.irq_enable_q)
+    .irq_enable     (u_regs.irq_enable_q),
+    .counter        (u_regs.counter_q),
+    .counter_event  ({u_regs.g_cell[1].counter_event, u_regs.g_cell[0].counter_event}),
+    .counter_clear  ({u_regs.g_cell[1].write_hit[24:17], u_regs.g_cell[0].write_hit[24:17]})
 );

@@ -641,6 +641,7 @@ module ykp_ul_ctl_tb;
       for (int k = 0; k < 4; k++) begin
         automatic int c = k % 2;
         repeat (100 + $urandom % 700) @(posedge clk);
+        apb_write(12'h144 + 12'h100 * (1 - c), 0);
         apb_write(12'h100 + 12'h100 * c, 2);
         repeat (2) @(posedge clk);
         while (ctl.abort[c]) @(posedge clk);
