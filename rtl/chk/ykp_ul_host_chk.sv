@@ -107,12 +107,18 @@ module ykp_ul_host_chk
     ap_abort_held :
     assert property (@(posedge clk) disable iff (!rst_n) abort[c] && !abort_done[c] |=> abort[c]);
 
+    // no new fetch request of an aborting cell
+    logic abort_before_q;
+    logic request_before_q;
+
+    always_ff @(posedge clk) begin
+      abort_before_q   <= abort[c];
+      request_before_q <= req_valid && req_cell == cell_t'(c);
+    end
+
     ap_abort_no_fetch :
-    assert property (@(posedge clk) disable iff (!rst_n) abort[c] && $past(
-        abort[c]
-    ) && req_valid && req_cell == cell_t'(c) |-> $past(
-        req_valid && req_cell == cell_t'(c)
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abort[c] && abort_before_q && req_valid && req_cell == cell_t'(c) |-> request_before_q);
 
     // counters saturate, and an event in the clearing cycle is counted
     for (genvar k = 0; k < NumCounters; k++) begin : g_counter
