@@ -408,6 +408,7 @@ module ykp_ul_wr_cell
   logic [SlotW-1:0] issue_slot;
   logic [SlotW-1:0] head_slot;
   logic [SlotW-1:0] tail_slot;
+  logic [SlotW-1:0] produce_slot;
   logic [SlotW-1:0] b_slot;
   logic record_ok;
   logic record_error;
@@ -419,6 +420,7 @@ module ykp_ul_wr_cell
   assign issue_slot = issue_q[SlotW-1:0];
   assign head_slot = head_q[SlotW-1:0];
   assign tail_slot = tail_q[SlotW-1:0];
+  assign produce_slot = tail_slot + SlotW'(latch_busy_q && latch_beat_q == 2'd2);
   assign b_slot = resp.slot;
   assign issue_has = issue_q != tail_q && !rewind_q;
   assign issue_lost = lost_q[issue_slot];
@@ -461,10 +463,10 @@ module ykp_ul_wr_cell
 
       // production
       if (produce_keep) begin
-        lost_q[tail_slot] <= 1'b0;
-        done_q[tail_slot] <= 1'b0;
-        overflow_q[tail_slot] <= 1'b0;
-        summary_q[tail_slot] <= !entry.real_item && entry.note.kind == NoteSummary;
+        lost_q[produce_slot] <= 1'b0;
+        done_q[produce_slot] <= 1'b0;
+        overflow_q[produce_slot] <= 1'b0;
+        summary_q[produce_slot] <= !entry.real_item && entry.note.kind == NoteSummary;
       end
       if (latch_busy_q && latch_beat_q == 2'd2) tail_q <= tail_q + PtrW'(1);
       queue_count_q <= queue_count_q + QueueCountW'(produce_keep)
