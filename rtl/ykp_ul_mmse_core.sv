@@ -377,61 +377,49 @@ module ykp_ul_mmse_core
     end
   end
 
-  // issue position; a phase or row that is entered starts it again
-  logic issue_restart;
-  logic [1:0] restart_row;
-  logic [1:0] restart_col;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      iss_done_q <= 1'b1;
-    end else if (issue_restart) begin
-      iss_done_q <= 1'b0;
-      iss_row_q  <= restart_row;
-      iss_col_q  <= restart_col;
-    end else if (issue) begin
-      unique case (phase_q)
-        Gram: begin
-          if (iss_col_q == iss_row_q) begin
-            iss_col_q <= '0;
-            iss_row_q <= iss_row_q + 1'b1;
-            if (iss_row_q == last_layer) iss_done_q <= 1'b1;
-          end else begin
-            iss_col_q <= iss_col_q + 1'b1;
-          end
-        end
-        Column, Scale, Gain: begin
-          iss_row_q <= iss_row_q + 1'b1;
-          if (iss_row_q == last_layer) iss_done_q <= 1'b1;
-        end
-        Forward: begin
-          iss_col_q <= iss_col_q + 1'b1;
-          if (iss_col_q == row_q - 1'b1) iss_done_q <= 1'b1;
-        end
-        Back: begin
-          iss_col_q <= iss_col_q - 1'b1;
-          if (iss_col_q == row_q + 1'b1) iss_done_q <= 1'b1;
-        end
-        default: iss_done_q <= 1'b1;
-      endcase
-    end
-  end
-
   // phase sequence and write-back of results
   always_ff @(posedge clk) begin
-    issue_restart <= 1'b0;
-    restart_row   <= '0;
-    restart_col   <= '0;
     if (!rst_n || flush) begin
       phase_q <= Idle;
+      iss_done_q <= 1'b1;
     end else begin
+      // next issue position; a phase or row that is entered starts it again below
+      if (issue) begin
+        unique case (phase_q)
+          Gram: begin
+            if (iss_col_q == iss_row_q) begin
+              iss_col_q <= '0;
+              iss_row_q <= iss_row_q + 1'b1;
+              if (iss_row_q == last_layer) iss_done_q <= 1'b1;
+            end else begin
+              iss_col_q <= iss_col_q + 1'b1;
+            end
+          end
+          Column, Scale, Gain: begin
+            iss_row_q <= iss_row_q + 1'b1;
+            if (iss_row_q == last_layer) iss_done_q <= 1'b1;
+          end
+          Forward: begin
+            iss_col_q <= iss_col_q + 1'b1;
+            if (iss_col_q == row_q - 1'b1) iss_done_q <= 1'b1;
+          end
+          Back: begin
+            iss_col_q <= iss_col_q - 1'b1;
+            if (iss_col_q == row_q + 1'b1) iss_done_q <= 1'b1;
+          end
+          default: iss_done_q <= 1'b1;
+        endcase
+      end
+
       unique case (phase_q)
         Idle: begin
           if (start) begin
             phase_q <= Gram;
             row_q <= '0;
             col_q <= '0;
-            issue_restart <= 1'b1;
+            iss_done_q <= 1'b0;
+            iss_row_q <= '0;
+            iss_col_q <= '0;
           end else if (mean_start) begin
             phase_q <= MeanSeed;
           end
@@ -517,21 +505,27 @@ module ykp_ul_mmse_core
         SeedLoad, MeanLoad: begin
           ry_q <= WordW'(seed_value);
           phase_q <= (phase_q == MeanLoad) ? MeanT : NewtonT;
-          issue_restart <= 1'b1;
+          iss_done_q <= 1'b0;
+          iss_row_q <= '0;
+          iss_col_q <= '0;
         end
 
         NewtonT, MeanT:
         if (result_valid) begin
           ru_q <= WordW'(AccW'(1 << 23) - rnd(result[0].i, 21));
           phase_q <= (phase_q == MeanT) ? MeanY : NewtonY;
-          issue_restart <= 1'b1;
+          iss_done_q <= 1'b0;
+          iss_row_q <= '0;
+          iss_col_q <= '0;
         end
 
         NewtonY, MeanY:
         if (result_valid) begin
           ry_q <= WordW'(rnd(result[0].i, 22));
           newton_q <= !newton_q;
-          issue_restart <= 1'b1;
+          iss_done_q <= 1'b0;
+          iss_row_q <= '0;
+          iss_col_q <= '0;
           if (phase_q == MeanY) begin
             phase_q <= newton_q ? MeanMul : MeanT;
           end else if (!newton_q) begin
@@ -542,7 +536,7 @@ module ykp_ul_mmse_core
             term_q <= '0;
             if (col_q == last_layer) begin
               phase_q <= Forward;
-              issue_restart <= 1'b0;
+              iss_done_q <= 1'b1;
             end else begin
               phase_q <= Lower;
             end
@@ -564,8 +558,10 @@ module ykp_ul_mmse_core
           col_q <= col_q + 1'b1;
           row_q <= col_q + 1'b1;
           phase_q <= Column;
-          issue_restart <= 1'b1;
-          restart_row <= col_q + 1'b1;
+          iss_done_q <= 1'b0;
+          iss_row_q <= '0;
+          iss_col_q <= '0;
+          iss_row_q <= col_q + 1'b1;
         end
 
         // row 0 is the conjugate of h'; every later row takes its terms back to back
@@ -576,7 +572,9 @@ module ykp_ul_mmse_core
               sub_q[0][a].q <= -hp_q[a][0].q;
               acc_q[a] <= '0;
             end
-            issue_restart <= 1'b1;
+            iss_done_q <= 1'b0;
+            iss_row_q  <= '0;
+            iss_col_q  <= '0;
             if (last_layer == '0) begin
               phase_q <= Scale;
             end else begin
@@ -595,7 +593,9 @@ module ykp_ul_mmse_core
                 acc_q[a] <= '0;
               end
               term_q <= '0;
-              issue_restart <= 1'b1;
+              iss_done_q <= 1'b0;
+              iss_row_q <= '0;
+              iss_col_q <= '0;
               if (row_q == last_layer) begin
                 row_q   <= '0;
                 phase_q <= Scale;
@@ -632,12 +632,16 @@ module ykp_ul_mmse_core
           if (row_q == last_layer) begin
             if (row_q == '0) begin
               phase_q <= Gain;
-              issue_restart <= 1'b1;
+              iss_done_q <= 1'b0;
+              iss_row_q <= '0;
+              iss_col_q <= '0;
             end else begin
               row_q <= row_q - 1'b1;
               term_q <= last_layer;
-              issue_restart <= 1'b1;
-              restart_col <= last_layer;
+              iss_done_q <= 1'b0;
+              iss_row_q <= '0;
+              iss_col_q <= '0;
+              iss_col_q <= last_layer;
             end
           end else if (result_valid) begin
             if (term_q == row_q + 1'b1) begin
@@ -651,12 +655,14 @@ module ykp_ul_mmse_core
                 acc_q[a] <= '0;
               end
               term_q <= last_layer;
-              issue_restart <= 1'b1;
+              iss_done_q <= 1'b0;
+              iss_row_q <= '0;
+              iss_col_q <= '0;
               if (row_q == '0) begin
                 phase_q <= Gain;
               end else begin
                 row_q <= row_q - 1'b1;
-                restart_col <= last_layer;
+                iss_col_q <= last_layer;
               end
             end else begin
               for (int a = 0; a < NumAntennas; a++) begin

@@ -215,7 +215,7 @@ module ykp_ul_mmse_tb;
         chan_bus.first <= g == 0;
         chan_bus.last <= g == item_groups[i] - 1;
         chan_bus.cell_id <= cell_t'(item_cell[i]);
-        current_layers = item_layers[i];
+        current_layers <= item_layers[i];
         handshake_chan();
         index++;
       end
