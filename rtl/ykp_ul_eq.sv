@@ -40,7 +40,7 @@ module ykp_ul_eq
   logic [QueueDepth-1:0] queue_drop;
   logic item_done;
 
-  assign item.eq_ready = live_q && !queue_valid_q[QueueDepth-1];
+  assign item.eq_ready = rst_n && live_q && !queue_valid_q[QueueDepth-1];
 
   for (genvar e = 0; e < QueueDepth; e++) begin : g_drop
     assign queue_drop[e] = queue_valid_q[e] && ctl.abort[queue_q[e].cell_id];
@@ -66,7 +66,7 @@ module ykp_ul_eq
   end
 
   assign slope_drop_beat = ctl.abort[slope.cell_id];
-  assign slope.ready = live_q && (slope_drop_beat || !slope_valid_q[QueueDepth-1]);
+  assign slope.ready = rst_n && live_q && (slope_drop_beat || !slope_valid_q[QueueDepth-1]);
   assign slope_take = slope.valid && slope.ready && !slope_drop_beat;
 
   // weight side position
@@ -87,7 +87,7 @@ module ykp_ul_eq
   assign witem_valid = weight_sel_q < 2'(QueueDepth) && queue_valid_q[weight_sel_q[0]] &&
       !queue_drop[weight_sel_q[0]];
   assign weight_drop_beat = ctl.abort[weight.cell_id];
-  assign weight.ready = live_q && (weight_drop_beat || (witem_valid && !slot_full_q[wr_slot_q]));
+  assign weight.ready = rst_n && live_q && (weight_drop_beat || (witem_valid && !slot_full_q[wr_slot_q]));
   assign weight_take = weight.valid && weight.ready && !weight_drop_beat;
   assign wchunk_end = wsc_q + 6'(witem.spacing) == chunk_length(witem.num_rb, wchunk_q);
   assign witem_end = wchunk_end && wchunk_q == chunk_count(witem.num_rb) - 1'b1;
@@ -121,7 +121,7 @@ module ykp_ul_eq
   assign data_drop_beat = ctl.abort[data.cell_id];
   assign can_take = head_valid && slope_valid_q[0] && !slope_drop[0] && slot_full_q[rd_slot_q] &&
       (sc_q != '0 || place_free);
-  assign data.ready = live_q && (data_drop_beat || can_take);
+  assign data.ready = rst_n && live_q && (data_drop_beat || can_take);
   assign take = data.valid && data.ready && !data_drop_beat;
 
   // phase of this subcarrier

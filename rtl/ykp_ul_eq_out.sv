@@ -211,7 +211,7 @@ module ykp_ul_eq_out
       .full(fifo_full)
   );
 
-  assign out.valid = live_q && !fifo_empty;
+  assign out.valid = rst_n && live_q && !fifo_empty;
   assign fifo_pop = out.valid && out.ready;
   assign {out.data, out.addr, out.first, out.last, out.item_last, out.cell_id} = fifo_head;
 

@@ -32,7 +32,7 @@ module ykp_ul_mmse
     assign queue_drop[e] = queue_valid_q[e] && ctl.abort[queue_cell_q[e]];
   end
 
-  assign item.mmse_ready = live_q && !queue_valid_q[QueueDepth-1];
+  assign item.mmse_ready = rst_n && live_q && !queue_valid_q[QueueDepth-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -93,7 +93,7 @@ module ykp_ul_mmse
   logic chan_take;
 
   assign chan_drop = ctl.abort[chan.cell_id];
-  assign chan.ready = live_q && (chan_drop || (queue_valid_q[0] && !queue_drop[0] && core_idle &&
+  assign chan.ready = rst_n && live_q && (chan_drop || (queue_valid_q[0] && !queue_drop[0] && core_idle &&
       !group_busy_q && !mean_pending_q && !weight.valid));
   assign chan_take = chan.valid && chan.ready && !chan_drop;
   assign queue_pop = chan_take && chan.last;
@@ -129,8 +129,8 @@ module ykp_ul_mmse
   logic weight_valid_q;
   logic gain_valid_q;
 
-  assign weight.valid = weight_valid_q;
-  assign gain.valid   = gain_valid_q;
+  assign weight.valid = rst_n && weight_valid_q;
+  assign gain.valid   = rst_n && gain_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

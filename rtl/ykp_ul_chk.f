@@ -1,0 +1,2 @@
+chk/ykp_ul_mmse_chk.sv
+chk/ykp_ul_eq_chk.sv
