@@ -32,6 +32,7 @@ elab:
 RESULTS := $(BUILD)/results
 JOBS ?= $(shell nproc)
 UNIT_TESTS := rootgen fft_core ifft2 decim
+UL_UNIT_TESTS := ul_ref ul_chest
 TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_root long_two_ues long_straddle \
 	long_ncs0_two_reps two_cells long_desc_errors long_antenna_levels long_three_occasions \
 	ring_full queue_full err_desc err_axi err_lanes err_stall err_sparse err_reset err_overlap \
@@ -40,7 +41,7 @@ TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_roo
 TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
 DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half guard_cut far_sidelobe
-ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%) \
+ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(UL_UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%) \
 	$(DET_TESTS:%=det_%)
 TOP_SIM = $(call sim_run,dv/tb/tb.f,tb,$(SEED),)
 

@@ -111,7 +111,7 @@ Items are taken from the item interface in order. ``chest_ready`` is high while 
 * after the last beat of pass 2, until the smoothing window has passed the last group, the noise variance and the powers are divided out and the scale is chosen;
 * after the last beat of pass 3, until the smoothing window has passed the last group.
 
-Meanwhile ``dmrs.ready`` and ``refseq.ready`` are low. In pass 3 the unit also stops taking beats while the chan FIFO lacks room for the groups that the taken beats will produce, so backpressure on ``chan`` never loses a value. The slope, est and chan outputs of an item go through their own FIFOs, so the next item's pass 1 never waits for the writer or the weight unit.
+Meanwhile ``dmrs.ready`` and ``refseq.ready`` are low. In pass 3 the unit takes the first beat of a group only while the chan FIFO of 12 entries has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which the 12 entries cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
 
 Least squares
 -------------
@@ -360,23 +360,44 @@ The method's own approximations, which the floating-point model of the same meth
 * The fallback groups of even G are centred half a subcarrier after k_g. With a timing offset of τ the group is turned by π·15 kHz·τ too little (1.4° at 0.5 µs, −32 dB on one or two groups, spread by the smoothing over h neighbours).
 * The noise correction Q ignores the fallback groups' own noise variance (1/G instead of τ_G, 1.2 dB more for G = 2 and 0.25 dB more for G = 6 on those groups) and the factor cos θ on the neighbour correlation after slope removal (0.04 dB at G = 6 and 0.5 µs).
 * Channel variation inside the smoothing window adds to the residual and so to the noise variance, most at high SNR with a long S and a frequency-selective channel.
+* The residual of the fallback groups also reaches the noise variance. On a noiseless pure-delay channel with G = 6 and four layers the reported noise lies only about 28 dB below the layer power, where G = 1 gives 63 dB.
 
 Fixed cost
 ----------
 
-The waits at the ends of passes 1 and 2 are the unit's per-item fixed cost. They are designed to stay under 100 cycles each: the pipeline drain of about 20 cycles and the CORDIC of 11 cycles per layer after pass 1, and the smoothing flush of h·L cycles at most, the drain and the division of 20 cycles after pass 2. After pass 3 the flush takes at most h·L cycles more.
+The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains and the CORDIC takes 13 cycles per layer. After pass 2 the smoothing window passes the last h groups (h·L cycles), the squares drain and the division takes 20 cycles. After pass 3 the window passes the last groups again before the next item starts. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wait
+     - L = 1
+     - L = 4
+   * - after pass 1
+     - 32
+     - 75
+   * - after pass 2
+     - 53 to 59
+     - 59 to 84
+   * - after pass 3
+     - 27 to 33
+     - 33 to 58
+
+At G = 1 and G = 2 pass 3 also takes fewer than one beat per clock, because the chan FIFO limits the groups in flight. The weight unit takes at least 6 cycles per group, so this is below its own rate.
 
 Abort
 -----
 
-While ``ctl.abort[c]`` is high, waiting items of cell c are dropped, an item of cell c whose passes run is stopped and its statistics are cleared, DMRS beats and reference values of cell c are taken and discarded, values of cell c in the pipeline produce no output, and FIFO entries of cell c (chan, slope and est) are removed without being presented. ``ctl.chest_busy[c]`` is high while the unit holds any of these for cell c. An item of the other cell is neither dropped nor changed.
+While ``ctl.abort[c]`` is high, waiting items of cell c are dropped, an item of cell c whose passes run is stopped and its statistics are cleared, DMRS beats and reference values of cell c are taken and discarded, values of cell c in the pipeline produce no output, and FIFO entries of cell c (chan, slope and est) are removed, one per cycle and FIFO, without being presented. ``ctl.chest_busy[c]`` is high while the unit holds any of these for cell c and falls at most 16 cycles after the abort rises. An item of the other cell is neither dropped nor changed. The pipeline holds the statistics of one item at a time, so an item of the other cell waits in the queue until the stopped item is cleared, which happens in the cycle the abort rises.
 
 Resources
 ---------
 
-Multipliers: 16 of 16 × 16 bits (least squares, two stages), 16 of 18 × 18 bits shared by the pass 1 correlation and the slope removal, 8 of 22 × 17 bits for the smoothing, and 16 of 19 × 19 bits for the residual and power squares (all three stages). Two RAMs of 64 words of 144 bits hold the last 16 groups of X for the smoothing window and for the centre of the residual. The chan FIFO holds 8 groups.
+Multipliers: 16 of 16 × 16 bits (least squares, two stages), 16 of 18 × 18 bits shared by the pass 1 correlation and the slope removal, 8 of 22 × 17 bits for the smoothing, and 16 of 19 × 19 bits for the residual and power squares (all three stages). Two RAMs of 64 words of 144 bits hold the last 16 groups of X for the smoothing window and for the centre of the residual. The chan FIFO holds 12 groups of 545 bits in flops, and the slope and est FIFOs two entries each.
 
 Checks
 ------
 
-The checker ``ykp_ul_chest_chk`` asserts that every output holds its payload while valid is high and ready low, that no output is valid in reset, that chan beats of an item run from ``first`` to ``last`` without another ``first`` between, and that ``chest_busy`` is low when the unit holds nothing.
+The checker ``ykp_ul_chest_chk`` asserts that ``chest_ready`` is low in reset and no output is valid in the cycle after it, that every output holds its payload until it is taken unless its cell aborts, that chan beats of an item run from ``first`` to ``last``, that every DMRS beat and reference value taken belongs to the cell and pass in progress and ends the pass exactly on k = M − 1, that the chan FIFO never overflows, and that ``chest_busy[c]`` is low once the abort of cell c has been held for 16 cycles.
+
+The unit testbench (``dv/unit/ul_chest``) drives 37 to 40 items per seed and compares every slope, est and chan beat bit for bit with a NumPy model written from this document. The items are noiseless pure delays at every G with 1 to 4 layers, four layers with OCC at a common 0.5 µs (shifts 0, 6, 3, 9), two UEs 20 dB apart (shifts 0 and 3, G = 4), S of 3 and 15 on allocations of 1 to 5 resource blocks, full-band items at G = 1 and G = 6, a floor above the noise, an allocation with no UE transmitting, a near full-scale input and random ones, with random gaps on both inputs and backpressure on the outputs. The bench prints the estimate's error against the true channel at the group centres with the slope put back. At seed 1 this is −71 dB at G = 1, −61 dB at G = 2 and −41 to −50 dB at G = 6 for the pure delays, −46 to −47 dB for the four OCC layers and −34 dB for the weaker of the two UEs. Abort and reset are not exercised by this bench.

@@ -273,6 +273,23 @@ module ykp_ul_chest_tb;
     est.ready   <= (pressure == 0) ? 1'b1 : ($urandom_range(0, 3) != 0);
   end
 
+  // cycles in each of the three waits, per item
+  longint unsigned wait_cycles[MaxItems][3];
+  int unsigned wait_item;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && u_dut.load && u_dut.state_q != u_dut.ChestIdle) wait_item <= wait_item + 1;
+    else if (rst_n && u_dut.load && wait_item != 0) wait_item <= wait_item + 1;
+    if (rst_n && wait_item < MaxItems) begin
+      if (u_dut.state_q == u_dut.ChestWait1)
+        wait_cycles[wait_item][0] <= wait_cycles[wait_item][0] + 1;
+      if (u_dut.state_q == u_dut.ChestWait2)
+        wait_cycles[wait_item][1] <= wait_cycles[wait_item][1] + 1;
+      if (u_dut.state_q == u_dut.ChestWait3)
+        wait_cycles[wait_item][2] <= wait_cycles[wait_item][2] + 1;
+    end
+  end
+
   // stalls of the dmrs stream while the estimator waits, per item without pressure
   longint unsigned stall_cycles[MaxItems];
   int unsigned stall_item;
@@ -324,8 +341,9 @@ module ykp_ul_chest_tb;
     if (slope_item != item_count || est_item != item_count) note_error("missing slope or est");
     for (int i = 0; i < item_count; i++) begin
       if (item_pressure[i] == 0) begin
-        $display("item %0d: N %0d L %0d G %0d S %0d, dmrs stalled %0d cycles", i, item_rb[i],
-                 item_layers[i], item_spacing[i], item_smooth[i], stall_cycles[i]);
+        $display("item %0d: N %0d L %0d G %0d S %0d, dmrs stalled %0d cycles, waits %0d %0d %0d",
+                 i, item_rb[i], item_layers[i], item_spacing[i], item_smooth[i], stall_cycles[i],
+                 wait_cycles[i][0], wait_cycles[i][1], wait_cycles[i][2]);
       end
     end
     $display("%0d items, %0d outputs checked", item_count, checks);
