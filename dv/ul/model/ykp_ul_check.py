@@ -35,6 +35,7 @@ def read_memory(path, with_mask=False):
 
 
 def read_observed_records(path):
+    """Record writes answered OKAY and those answered with an error, per cell, in response order."""
     written = {}
     failed = {}
     for line in read_lines(path):
@@ -70,34 +71,34 @@ def name_output(layout, address):
 
 
 def describe_region(region, row):
-    base = common.output_symbol_base(region["ext_cp"], 1)
-    slot = 1 if row >= base else 0
+    slot = 1 if row >= common.output_symbol_base(region["ext_cp"], 1) else 0
     return (f"cell {region['cell']} descriptor {region['desc']} allocation {region['alloc']} slot {slot} "
             f"layer {region['layer']} symbol {row}")
 
 
-def check_memory(expected, dump, layout, limit):
+def check_memory(expected, dump, layout):
+    """Every compared word of the dumped regions; returns the count of words that match and the problems."""
     problems = []
+    matched = 0
     for address, (value, mask) in sorted(expected.items()):
         if address not in dump:
             problems.append(f"word {address:010x} missing from the dump")
             continue
         if (dump[address] ^ value) & mask == 0:
+            matched += 1
             continue
         named = name_output(layout, address)
         if named is None:
-            problems.append(f"word {address:010x} outside the outputs: expected {value:032x} observed {dump[address]:032x}")
+            problems.append(f"word {address:010x} outside the outputs (guard): expected {value:032x} "
+                            f"observed {dump[address]:032x}")
             continue
         region, row, first = named
         for index in range(4):
-            lane = ((FULL >> (128 - 32)) << (32 * index)) & mask
+            lane = (0xFFFFFFFF << (32 * index)) & mask
             if (dump[address] ^ value) & lane:
                 problems.append(f"{describe_region(region, row)} subcarrier {first + index}: expected "
                                 f"{sample(value, index)} observed {sample(dump[address], index)}")
-    shown = problems[:limit]
-    if len(problems) > limit:
-        shown.append(f"... {len(problems) - limit} more output mismatches")
-    return problems, shown
+    return matched, problems
 
 
 def decode(words):
@@ -121,57 +122,64 @@ def matches(expected, words):
     return all((word ^ value) & mask == 0 for word, value, mask in zip(words, expected["words"], expected["mask"]))
 
 
-def check_records(expected, observed, rings, dump, exact_sequence=False):
-    """Records of every cell: count, order, contents, ring slot and what the ring holds at the end.
+def final_ring(cell, seen, ring, problems):
+    """Ring slots as the last OKAY write to each left them, and the first writes in response order."""
+    slots = {}
+    first_sequences = []
+    for index, record in enumerate(seen):
+        offset = record["address"] - ring["base"]
+        if offset % REC_BYTES or not 0 <= offset < REC_BYTES << ring["log2"]:
+            problems.append(f"cell {cell} record write {index} at {record['address']:010x}, outside the ring slots")
+            continue
+        sequence = record["words"][0] & 0xFFFF
+        if sequence not in first_sequences:
+            first_sequences.append(sequence)
+        slots[offset // REC_BYTES] = record["words"]
+    return slots, first_sequences
 
-    Without exact_sequence the sequence numbers must run from 0 without a gap; with it they are compared with
-    the expected records, as dropped records leave gaps."""
+
+def check_records(expected, observed, rings, dump):
+    """Records of every cell as the ring holds them at the end, the order of first writes, and the dump.
+
+    A record written again after a failed write (from the failed slot on) replaces the earlier copy, so the
+    slots from 0 hold the records in sequence order; a slot past them may keep a stale copy of one of them."""
+    matched = 0
     problems = []
     for cell in sorted(set(expected) | set(observed)):
         wanted = expected.get(cell, [])
         seen = observed.get(cell, [])
-        ring = rings.get(cell)
-        ordered = [record for record in wanted if record["order"] == "seq"]
-        floating = [record for record in wanted if record["order"] == "any"]
-        if len(seen) != len(wanted):
-            problems.append(f"cell {cell}: {len(seen)} records written, {len(wanted)} expected")
-        position = 0
-        for index, record in enumerate(seen):
-            sequence = record["words"][0] & 0xFFFF
-            if not exact_sequence and sequence != index & 0xFFFF:
-                problems.append(f"cell {cell} record {index}: sequence {sequence}, expected {index & 0xFFFF}")
-            if ring is not None:
-                slot = ring["base"] + REC_BYTES * (index % (1 << ring["log2"]))
-                if record["address"] != slot:
-                    problems.append(f"cell {cell} record {index}: written at {record['address']:010x}, "
-                                    f"expected {slot:010x}")
-            found = next((entry for entry in floating if matches(entry, record["words"])), None)
-            if found is not None:
-                floating.remove(found)
-                continue
-            if position < len(ordered) and matches(ordered[position], record["words"]):
-                position += 1
-                continue
-            if position < len(ordered):
-                problems.append(f"cell {cell} record {index}:\n  expected {decode(ordered[position]['words'])}\n"
-                                f"  observed {decode(record['words'])}")
-                position += 1
-            else:
-                problems.append(f"cell {cell} record {index} not expected: {decode(record['words'])}")
-        for entry in ordered[position:] + floating:
-            problems.append(f"cell {cell}: record not written: {decode(entry['words'])}")
+        ring = rings[cell]
+        size = 1 << ring["log2"]
+        if len(wanted) > size:
+            problems.append(f"cell {cell}: {len(wanted)} records expected in a ring of {size}, so they cannot be "
+                            f"checked from the ring")
+            continue
+        slots, first_sequences = final_ring(cell, seen, ring, problems)
 
-        # the ring holds the last record written to each slot
-        if ring is not None and dump is not None:
-            last = {}
-            for record in seen:
-                last[record["address"]] = record["words"]
-            for address, words in last.items():
-                for offset, word in enumerate(words):
-                    if dump.get(address + 16 * offset) != word:
-                        problems.append(f"cell {cell}: ring word {address + 16 * offset:010x} does not hold the "
-                                        f"record written there")
-    return problems
+        for index, record in enumerate(wanted):
+            if index not in slots:
+                problems.append(f"cell {cell} slot {index}: not written, expected {decode(record['words'])}")
+            elif matches(record, slots[index]):
+                matched += 1
+            else:
+                problems.append(f"cell {cell} slot {index}:\n  expected {decode(record['words'])}\n"
+                                f"  observed {decode(slots[index])}")
+        kept = [slots[index] for index in range(len(wanted)) if index in slots]
+        for index in sorted(slot for slot in slots if slot >= len(wanted)):
+            if slots[index] not in kept:
+                problems.append(f"cell {cell} slot {index}: record not expected: {decode(slots[index])}")
+
+        if first_sequences != sorted(first_sequences):
+            problems.append(f"cell {cell}: records first written out of sequence order: {first_sequences}")
+
+        # the ring memory holds the last record written to each slot
+        for index, words in slots.items():
+            address = ring["base"] + REC_BYTES * index
+            for offset, word in enumerate(words):
+                if dump.get(address + 16 * offset) != word:
+                    problems.append(f"cell {cell}: ring word {address + 16 * offset:010x} does not hold the record "
+                                    f"written there")
+    return matched, problems
 
 
 def timing_expected(case_path, observed):
@@ -182,24 +190,26 @@ def timing_expected(case_path, observed):
     case = gen.place(common.load_case(case_path))
     built = gen.build_grids(case)
     memory = gen.memory_image(case, built)
-    written = {cell: [record["words"] for record in values] for cell, values in observed.items()}
+    rings = {cell["cell"]: {"base": cell["rring_base"], "log2": cell["rring_log2"]} for cell in case["cells"]}
+    written = {}
+    for cell, seen in observed.items():
+        slots, _ = final_ring(cell, seen, rings[cell], [])
+        written[cell] = [slots[index] for index in sorted(slots)]
     outcomes = fixed.outcomes_from_records(case, written)
     result = fixed.run_case(case, built, memory, outcomes)
     expected_memory = {}
     for line in result["memory_lines"]:
         address, value, mask = line.split()
         expected_memory[int(address, 16)] = (int(value, 16), int(mask, 16))
-    expected_records = {}
-    for cell, values in result["records"].items():
-        expected_records[cell] = [{"order": record.get("order", "seq"), "words": record["words"], "mask": record["mask"]}
-                                  for record in values]
+    expected_records = {cell: [{"words": record["words"], "mask": record["mask"]} for record in values]
+                        for cell, values in result["records"].items()}
     return expected_memory, expected_records
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Compare the testbench dump with the model's expected results.")
     parser.add_argument("outdir")
-    parser.add_argument("--limit", type=int, default=50, help="output mismatches to print")
+    parser.add_argument("--limit", type=int, default=50, help="mismatches to print")
     parser.add_argument("--case", help="recompute the expected results from this case, with the outcome of every "
                         "item (expired, aborted, dropped, errors) taken from the records written")
     args = parser.parse_args(argv)
@@ -207,34 +217,36 @@ def main(argv=None):
     try:
         with open(os.path.join(args.outdir, "layout.json")) as handle:
             layout = json.load(handle)
-        expected_memory = read_memory(os.path.join(args.outdir, "expected_mem.hex"), with_mask=True)
         dump = read_memory(os.path.join(args.outdir, "dump.hex"))
-        expected_records = records.parse_records(read_lines(os.path.join(args.outdir, "expected_records.txt")))
         observed, failed = read_observed_records(os.path.join(args.outdir, "records.txt"))
-    except (OSError, ValueError) as error:
-        print(f"FAIL: {error}")
+        if args.case:
+            expected_memory, expected_records = timing_expected(args.case, observed)
+        else:
+            expected_memory = read_memory(os.path.join(args.outdir, "expected_mem.hex"), with_mask=True)
+            expected_records = records.parse_records(read_lines(os.path.join(args.outdir, "expected_records.txt")))
+    except (OSError, ValueError, KeyError) as error:
+        print(f"cannot check: {error}")
+        print("0 passed, 1 failed")
         return 1
-
-    exact_sequence = False
-    if args.case:
-        expected_memory, expected_records = timing_expected(args.case, observed)
-        exact_sequence = True
 
     rings = {ring["cell"]: ring for ring in layout["rings"]}
-    memory_problems, shown = check_memory(expected_memory, dump, layout, args.limit)
-    record_problems = check_records(expected_records, observed, rings, dump, exact_sequence)
-    for line in shown + record_problems:
+    words_matched, memory_problems = check_memory(expected_memory, dump, layout)
+    records_matched, record_problems = check_records(expected_records, observed, rings, dump)
+    for line in memory_problems[:args.limit]:
         print(line)
-    words = len(expected_memory)
-    count = sum(len(value) for value in expected_records.values())
-    print(f"outputs: {words} words, {len(memory_problems)} mismatches; records: {count} expected, "
-          f"{len(record_problems)} problems; record writes with an error response: "
-          f"{sum(len(value) for value in failed.values())}")
-    if memory_problems or record_problems:
-        print("FAIL")
-        return 1
-    print("PASS")
-    return 0
+    if len(memory_problems) > args.limit:
+        print(f"... {len(memory_problems) - args.limit} more memory mismatches")
+    for line in record_problems[:args.limit]:
+        print(line)
+    if len(record_problems) > args.limit:
+        print(f"... {len(record_problems) - args.limit} more record problems")
+    print(f"memory: {len(expected_memory)} words compared, {len(memory_problems)} mismatches; records: "
+          f"{sum(len(value) for value in expected_records.values())} expected, {len(record_problems)} problems; "
+          f"record writes answered with an error: {sum(len(value) for value in failed.values())}")
+    passed = words_matched + records_matched
+    failures = len(memory_problems) + len(record_problems)
+    print(f"{passed} passed, {failures} failed")
+    return 0 if failures == 0 and passed > 0 else 1
 
 
 if __name__ == "__main__":

@@ -233,11 +233,14 @@ def estimate(item, dmrs, noise_floor):
     for l in range(layers):
         product = cmul((p_re[l, :, 1:], p_im[l, :, 1:]), conj((p_re[l, :, :-1], p_im[l, :, :-1])))
         correlation = (int(product[0].sum()), int(product[1].sum()))
-        step = cordic_step(correlation, spacing)
+        angle = cordic_step(correlation, spacing)
+        thetas.append(signed24(spacing * angle))
+        offsets.append(int(sat(-rnd(angle, 8), 16)))
+
+        # the equalizer turns by +(start + k·step), so the beat carries the negated slope to undo it
+        step = signed24(-angle)
         steps.append(step)
         starts.append(signed24(-c0 * step))
-        thetas.append(signed24(spacing * step))
-        offsets.append(int(sat(-rnd(step, 8), 16)))
 
     # passes 2 and 3: slope removal and smoothing
     g = np.arange(groups, dtype=np.int64)
@@ -450,19 +453,20 @@ def equalize(item, weights, start, step, data):
 
 # datapath
 
-def run_item(item, dmrs, data, noise_floor, slope_sign=1):
+def run_item(item, dmrs, data, noise_floor, reverse_slope=False):
     """Figures and outputs of one item.
 
     dmrs: (I, Q) int arrays [M, antenna]; data: (I, Q) int arrays [symbol, M, antenna]; noise_floor in units
     of 2^-8 LSB^2. Returns noise, power[l], offset[l], gain[l] as the record holds them and out (I, Q) as
-    int arrays [layer, symbol, M], with the intermediate values of every unit. slope_sign -1 negates the slope
+    int arrays [layer, symbol, M], with the intermediate values of every unit. reverse_slope negates the slope
     beat, for comparisons with the opposite rotation."""
     layers = item["layers"]
     est = estimate(item, dmrs, noise_floor)
     chan = (est["chan"][0][:, :, :layers], est["chan"][1][:, :, :layers])
     weights = mmse(chan, est["sigma"], est["scale"], layers)
-    start = [signed24(slope_sign * value) for value in est["start"]]
-    step = [signed24(slope_sign * value) for value in est["step"]]
+    sign = -1 if reverse_slope else 1
+    start = [signed24(sign * value) for value in est["start"]]
+    step = [signed24(sign * value) for value in est["step"]]
     out = equalize(item, weights, start, step, data)
     return {"noise": est["noise"], "power": est["power"], "offset": [value & 0xFFFF for value in est["offset"]],
             "gain": [int(value) for value in weights["gain"][:layers]], "out": out, "est": est, "weights": weights}
@@ -496,24 +500,70 @@ def item_output_words(desc, alloc, item, result):
     return words
 
 
+def error_plan(case):
+    """Outcomes that follow from the error responses a case asks of the memory (its axi_errors list)."""
+    plans = {}
+    for entry in case.get("axi_errors", []):
+        plan = plans.setdefault(entry["cell"], {"items": {}, "masked": [], "lost": set()})
+        kind = entry["kind"]
+        if kind == "grid_read":
+            plan["items"][(entry["desc"], entry["alloc"], entry["slot"])] = records.STATUS_READ_ERROR
+        elif kind == "output_write":
+            key = (entry["desc"], entry["alloc"], entry["slot"])
+            plan["items"][key] = plan["items"].get(key, 0) | records.STATUS_WRITE_ERROR
+            plan["masked"].append(error_address(case, entry))
+        elif kind == "record_write":
+            plan["lost"].add(entry["record"])
+        elif kind in ("descriptor_read", "table_read"):
+            plan["consumed"] = min(plan.get("consumed", entry["desc"]), entry["desc"])
+            plan["fetch_error"] = True
+        else:
+            raise ValueError(f"unknown axi error kind '{kind}'")
+    return plans
+
+
+def error_address(case, entry):
+    """(byte address, bytes) of the transfer that an axi_errors entry makes fail."""
+    cell = next(value for value in case["cells"] if value["cell"] == entry["cell"])
+    kind = entry["kind"]
+    if kind == "record_write":
+        return cell["rring_base"] + 64 * (entry["record"] % (1 << cell["rring_log2"])), 64
+    if kind == "descriptor_read":
+        return cell["dring_base"] + 16 * (entry["desc"] % (1 << cell["dring_log2"])), 16
+    desc = cell["descriptors"][entry["desc"]]
+    if kind == "table_read":
+        return desc["table_addr"], 64
+    alloc = desc["allocations"][entry["alloc"]]
+    ext_cp = desc["cp"] == "extended"
+    if kind == "grid_read":
+        first = common.RB_SUBCARRIERS * alloc["slots"][entry["slot"]]["first_rb"]
+        return desc["grid_addr"] + common.dmrs_symbol(ext_cp, entry["slot"]) * desc["stride"] + 16 * first, 16
+    m = common.RB_SUBCARRIERS * alloc["num_rb"]
+    row = common.output_symbol_base(ext_cp, entry["slot"])
+    return alloc["out_addr"][entry["layer"]] + 4 * row * m, 4 * common.chunk_length(alloc["num_rb"], 0)
+
+
 def run_case(case, built, memory, outcomes=None):
     """Expected records, memory words and final register reads of a run of a case.
 
-    Without outcomes every descriptor is consumed and every item of a valid allocation completes. For runs
-    whose outcome depends on timing (expiry, abort, errors, dropped records), outcomes[cell] gives "items"
-    {(descriptor, allocation, slot): outcome as in ykp_ul_records.descriptor_records}, "aborted" (descriptors
-    that end with an aborted summary), "consumed" (descriptors consumed, from the first) and "dropped"
-    (sequence numbers of dropped records)."""
+    Without outcomes every descriptor is consumed and every item of a valid allocation completes, apart from
+    what the case's axi_errors decide. For runs whose outcome depends on timing (expiry, abort, dropped
+    records), outcomes[cell] gives "items" {(descriptor, allocation, slot): outcome as in
+    ykp_ul_records.descriptor_records}, "aborted" (descriptors that end with an aborted summary), "consumed"
+    (descriptors consumed, from the first), "dropped" and "lost" (sequence numbers of dropped and lost
+    records), and "masked" ((address, bytes) of outputs not compared)."""
     import ykp_ul_gen as gen
 
-    outcomes = outcomes or {}
+    plans = error_plan(case)
+    for cell_index, plan in (outcomes or {}).items():
+        plans[cell_index] = dict(plans.get(cell_index, {}), **plan, timing=True)
     expected_memory = {}
     by_cell = {}
     apb_end = []
     counts = {}
     for cell in case["cells"]:
         regs = gen.cell_regs(cell)
-        plan = outcomes.get(cell["cell"], {})
+        plan = plans.get(cell["cell"], {})
         consumed = plan.get("consumed", len(cell["descriptors"]))
         produced = []
         for number, desc in enumerate(cell["descriptors"]):
@@ -537,17 +587,25 @@ def run_case(case, built, memory, outcomes=None):
                     dmrs, data = gen.item_samples(grid, item, complex_values=False)
                     result = run_item(item, dmrs, data, regs["NOISE_FLOOR"])
                     results[(alloc_index, slot)] = result
-                    # outputs of an aborted or failed item may be partly written or undefined
-                    defined = outcome == records.DONE
+
+                    # outputs of an aborted item, or of an item whose failing write is not known, may be partly
+                    # written, and those of a failed grid read are undefined
+                    defined = outcome == records.DONE or (outcome == records.STATUS_WRITE_ERROR and plan.get("masked")
+                                                          and not plan.get("timing"))
                     for address, word in item_output_words(desc, alloc, item, result).items():
                         expected_memory[address] = (word, FULL) if defined else (word, 0)
             produced.extend(records.descriptor_records(desc, number, results, item_outcomes,
                                                        number in plan.get("aborted", ())))
-        numbered = records.number(produced, dropped=set(plan.get("dropped", ())))
+        for address, size in plan.get("masked", []):
+            for word in range(address - address % 16, address + size, 16):
+                if word in expected_memory:
+                    expected_memory[word] = (expected_memory[word][0], 0)
+        dropped, lost = set(plan.get("dropped", ())), set(plan.get("lost", ()))
+        numbered = records.number(produced, dropped=dropped, lost=lost)
         by_cell[cell["cell"]] = numbered
         counts[cell["cell"]] = len(numbered)
-        if not plan:
-            apb_end.extend(final_reads(cell, numbered))
+        if not plan.get("timing"):
+            apb_end.extend(final_reads(cell, produced, numbered, plan))
 
     memory_lines = [f"{address:010x} {value:032x} {mask:032x}" for address, (value, mask) in sorted(expected_memory.items())]
     return {"memory_lines": memory_lines, "record_lines": records.format_records(by_cell), "record_counts": counts,
@@ -564,10 +622,8 @@ def outcomes_from_records(case, observed):
         plan = {"items": {}, "aborted": set(), "consumed": 0, "dropped": set()}
         seen = {}
         summaries = {}
-        sequences = set()
         for words in observed.get(cell["cell"], []):
             word0 = words[0]
-            sequences.add(word0 & 0xFFFF)
             kind, tag, status = (word0 >> 16) & 0xFF, (word0 >> 32) & 0xFFFF, (word0 >> 56) & 0xFF
             if kind == records.REC_ITEM:
                 seen[(tag, (word0 >> 48) & 0xF, (word0 >> 52) & 1)] = status
@@ -590,29 +646,41 @@ def outcomes_from_records(case, observed):
                     plan["items"][(number, alloc, slot)] = records.EXPIRED
                 elif status & (records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR):
                     plan["items"][(number, alloc, slot)] = status & (records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR)
-        if sequences:
-            plan["dropped"] = set(range(max(sequences) + 1)) - sequences
+        # a gap before a record with the overflow flag was dropped, any other gap was lost to a write error
+        plan["lost"] = set()
+        expected_next = 0
+        for words in sorted(observed.get(cell["cell"], []), key=lambda value: value[0] & 0xFFFF):
+            sequence = words[0] & 0xFFFF
+            gap = set(range(expected_next, sequence))
+            if (words[0] >> 24) & 1:
+                plan["dropped"] |= gap
+            else:
+                plan["lost"] |= gap
+            expected_next = sequence + 1
         outcomes[cell["cell"]] = plan
     return outcomes
 
 
-def final_reads(cell, numbered):
+def final_reads(cell, produced, numbered, plan):
+    """Register reads after the run: indices, counters, status and interrupt status."""
     import ykp_ul_gen as gen
 
     base = gen.CELL_BASE[cell["cell"]]
-    counters = records.cell_counters(cell, None)
+    dropped, lost = plan.get("dropped", ()), plan.get("lost", ())
+    fetch_error = plan.get("fetch_error", False)
     lines = []
 
     def read(name, value, mask=0xFFFFFFFF):
         lines.append(f"R {base + gen.REG[name]:03x} {value & 0xFFFFFFFF:08x} {mask:08x}")
 
-    read("DRING_CONS", len(cell["descriptors"]), 0xFFFF)
+    read("DRING_CONS", plan.get("consumed", len(cell["descriptors"])), 0xFFFF)
     read("RRING_WR", len(numbered), 0xFFFF)
-    for name, value in counters.items():
+    for name, value in records.cell_counters(produced, dropped, lost).items():
         read(name, value, 0xFFFF)
-    read("STATUS", 1 if cell["enable"] else 0, 0x3F)
+    enabled = cell["enable"] and not fetch_error
+    read("STATUS", (1 if enabled else 0) | (4 if fetch_error else 0) | (8 if lost else 0), 0x3F)
     summary = any(record["kind"] == "summary" for record in numbered)
-    error = any(record["kind"] == "desc_error" or (record["kind"] == "item" and (record["words"][0] >> 56) & 0xF)
-                for record in numbered)
-    read("IRQ_STATUS", (1 if summary else 0) | (2 if error else 0), 0x3F)
+    status = (1 if summary else 0) | (2 if records.error_produced(produced) else 0) | (4 if fetch_error else 0)
+    status |= (8 if lost else 0) | (16 if dropped else 0)
+    read("IRQ_STATUS", status, 0x3F)
     return lines

@@ -92,14 +92,10 @@ def weights(channel, noise):
     return weight, gain
 
 
-# Sign of the slope put back by the equalizer: +1 turns layer l by +theta_l·(k - c0)/G as the equalizer
-# and estimator documents state, -1 by the opposite angle, which undoes the slope that passes 2 and 3 removed.
-SLOPE_SIGN = 1
-
-
-def equalize(item, est, weight, data, slope_sign=None):
-    """Outputs x[layer, symbol, k] from data y[symbol, M, antenna], the slope put back per subcarrier."""
-    sign = SLOPE_SIGN if slope_sign is None else slope_sign
+def equalize(item, est, weight, data, reverse_slope=False):
+    """Outputs x[layer, symbol, k] from data y[symbol, M, antenna], each layer turned by -theta·(k - c0)/G to
+    undo the slope; reverse_slope turns it the other way, for comparisons."""
+    sign = 1 if reverse_slope else -1
     m = data.shape[1]
     spacing = item["spacing"]
     k = np.arange(m)
@@ -110,10 +106,10 @@ def equalize(item, est, weight, data, slope_sign=None):
     return out * turn[:, None, :]
 
 
-def run_item(item, dmrs, data, noise_floor=0.0, slope_sign=None):
+def run_item(item, dmrs, data, noise_floor=0.0, reverse_slope=False):
     est = estimate(item, dmrs, noise_floor)
     weight, gain = weights(est["smoothed"], est["noise"])
-    out = equalize(item, est, weight, data, slope_sign)
+    out = equalize(item, est, weight, data, reverse_slope)
     return {"est": est, "weight": weight, "gain_group": gain, "gain": gain.mean(axis=0), "out": out}
 
 

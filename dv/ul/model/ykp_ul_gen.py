@@ -263,6 +263,12 @@ def run_lines(case, expected):
     lines = [f"CYCLES {WATCHDOG_BASE + CYCLES_PER_BEAT * beats}"]
     for cell in case["cells"]:
         lines.append(f"RECORDS {cell['cell']} {expected['record_counts'].get(cell['cell'], 0)}")
+    for entry in case.get("axi_errors", []):
+        import ykp_ul_fixed as fixed
+
+        address, _ = fixed.error_address(case, entry)
+        direction = "WRITE" if entry["kind"] in ("output_write", "record_write") else "READ"
+        lines.append(f"AXI_{direction}_ERROR {address:010x} {entry.get('resp', 2)}")
     for cell in case["cells"]:
         lines.append(f"DUMP {cell['rring_base']:010x} {64 << cell['rring_log2']}")
         for number, desc in enumerate(cell["descriptors"]):

@@ -142,15 +142,19 @@ def descriptor_records(desc, index, results, outcomes=None, aborted=False):
     return records
 
 
-def number(records, first_sequence=0, dropped=()):
-    """Sequence numbers and overflow flags in production order; dropped holds the sequence numbers of dropped
-    records, which are left out of the result and flag the next record."""
+def number(records, first_sequence=0, dropped=(), lost=()):
+    """Sequence numbers and overflow flags in production order.
+
+    dropped holds the sequence numbers of records dropped for a full ring or queue, which flag the next record
+    written; lost holds those of records whose write was answered with an error, which flag nothing."""
     kept = []
     overflow = 0
     for offset, record in enumerate(records):
         sequence = (first_sequence + offset) & 0xFFFF
         if sequence in dropped:
             overflow = 1
+            continue
+        if sequence in lost:
             continue
         words = list(record["words"])
         words[0] |= bits(sequence, 0, 16) | bits(overflow, 24, 1)
@@ -159,33 +163,41 @@ def number(records, first_sequence=0, dropped=()):
     return kept
 
 
-def cell_counters(case_cell, results_by_desc):
-    """Counter values after an ordinary run of a cell."""
-    counters = {"CNT_ITEMS": 0, "CNT_DROPPED": 0, "CNT_DESC_ERROR": 0, "CNT_ALLOC_ERROR": 0, "CNT_RD_ERROR": 0,
-                "CNT_WR_ERROR": 0, "CNT_RPT_ERROR": 0, "CNT_EXPIRED": 0}
-    for desc in case_cell["descriptors"]:
-        if not descriptor_valid(desc):
+def cell_counters(produced, dropped=(), lost=()):
+    """Counter values after a run, from the records that the cell produced."""
+    counters = {"CNT_ITEMS": 0, "CNT_DROPPED": len(dropped), "CNT_DESC_ERROR": 0, "CNT_ALLOC_ERROR": 0,
+                "CNT_RD_ERROR": 0, "CNT_WR_ERROR": 0, "CNT_RPT_ERROR": len(lost), "CNT_EXPIRED": 0}
+    for record in produced:
+        status = (record["words"][0] >> 56) & 0xFF
+        if record["kind"] == "desc_error":
             counters["CNT_DESC_ERROR"] += 1
+        if record["kind"] != "item":
             continue
-        for alloc in desc["allocations"]:
-            if allocation_valid(alloc):
-                counters["CNT_ITEMS"] += 2
-            else:
-                counters["CNT_ALLOC_ERROR"] += 2
+        if status & STATUS_INVALID:
+            counters["CNT_ALLOC_ERROR"] += 1
+        elif status & STATUS_EXPIRED:
+            counters["CNT_EXPIRED"] += 1
+        elif not status & STATUS_ABORTED:
+            counters["CNT_ITEMS"] += 1
+            counters["CNT_RD_ERROR"] += 1 if status & STATUS_READ_ERROR else 0
+            counters["CNT_WR_ERROR"] += 1 if status & STATUS_WRITE_ERROR else 0
     return counters
 
 
+def error_produced(produced):
+    """A record with an error or expiry was produced (interrupt status bit 1)."""
+    return any(record["kind"] == "desc_error" or
+               (record["kind"] == "item" and (record["words"][0] >> 56) & 0xF) for record in produced)
+
+
 def format_records(records_by_cell):
-    """Expected record file: one line per record, in production order per cell."""
-    lines = ["# cell order word0 word1 word2 word3, then the compared bits of each word"]
+    """Expected record file: one line per record, in sequence order per cell."""
+    lines = ["# cell word0 word1 word2 word3, then the compared bits of each word"]
     for cell, records in sorted(records_by_cell.items()):
         for record in records:
-            order = record.get("order", "seq")
             words = " ".join(f"{word & FULL:032x}" for word in record["words"])
-            mask = list(record["mask"])
-            mask[0] &= ~0xFFFF
-            mask = " ".join(f"{word & FULL:032x}" for word in mask)
-            lines.append(f"{cell} {order} {words} {mask}")
+            mask = " ".join(f"{word & FULL:032x}" for word in record["mask"])
+            lines.append(f"{cell} {words} {mask}")
     return lines
 
 
@@ -197,9 +209,9 @@ def parse_records(lines):
         if not line or line.startswith("#"):
             continue
         fields = line.split()
-        if len(fields) != 10 or fields[1] not in ("seq", "any"):
+        if len(fields) != 9:
             raise ValueError(f"cannot parse record line '{line}'")
-        words = [int(value, 16) for value in fields[2:6]]
-        mask = [int(value, 16) for value in fields[6:10]]
-        records.setdefault(int(fields[0]), []).append({"order": fields[1], "words": words, "mask": mask})
+        words = [int(value, 16) for value in fields[1:5]]
+        mask = [int(value, 16) for value in fields[5:9]]
+        records.setdefault(int(fields[0]), []).append({"words": words, "mask": mask})
     return records

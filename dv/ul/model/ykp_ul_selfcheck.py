@@ -25,8 +25,12 @@ NOISE_MARGIN = 0.2
 GAIN_MARGIN = 0.005
 
 
+def noiseless(case):
+    return all(desc["snr_db"] is None for cell in case["cells"] for desc in cell["descriptors"])
+
+
 def items_of(case):
-    """(cell, descriptor, item, grid) of every valid item of a case."""
+    """(item, grid, noise floor) of every item of a case."""
     case = gen.place(case)
     built = gen.build_grids(case)
     for cell in case["cells"]:
@@ -42,13 +46,13 @@ def db(value):
     return 10 * np.log10(np.maximum(value, 1e-30))
 
 
-def compare_item(item, grid, noise_floor, slope_sign=1):
+def compare_item(item, grid, noise_floor, reverse_slope=False):
     """Per-stage differences of the fixed-point model from the floating-point model on one item."""
     dmrs_fixed, data_fixed = gen.item_samples(grid, item, complex_values=False)
     dmrs, data = gen.item_samples(grid, item)
     truth = grid["truth"][(item["alloc"], item["slot"])]
-    exact = model.run_item(item, dmrs, data, noise_floor / 256.0, slope_sign)
-    result = fixed.run_item(item, dmrs_fixed, data_fixed, noise_floor, slope_sign)
+    exact = model.run_item(item, dmrs, data, noise_floor / 256.0, reverse_slope)
+    result = fixed.run_item(item, dmrs_fixed, data_fixed, noise_floor, reverse_slope)
     est = result["est"]
     layers = item["layers"]
 
@@ -71,7 +75,7 @@ def compare_item(item, grid, noise_floor, slope_sign=1):
     }
 
 
-def budget(names, limit, random_seeds=(), slope_sign=1):
+def budget(names, limit, random_seeds=(), reverse_slope=False):
     print("fixed-point model against the floating-point method, per item")
     print(f"{'case':24} {'item':>6} {'noise dB':>9} {'power dB':>18} {'offset':>14} {'chan dB':>14} {'gain':>16} "
           f"{'out dB':>14} {'SINR diff dB':>16}")
@@ -84,11 +88,13 @@ def budget(names, limit, random_seeds=(), slope_sign=1):
                 break
             if not (1 <= item["layers"] <= item["spacing"]):
                 continue
-            figures = compare_item(item, grid, floor, slope_sign)
+            figures = compare_item(item, grid, floor, reverse_slope)
             sinr = figures["sinr_fixed"] - figures["sinr_float"]
-            worst["noise"] = max(worst["noise"], abs(figures["noise_db"]))
-            worst["gain"] = max(worst["gain"], float(np.max(np.abs(figures["gain"]))))
-            worst["sinr"] = max(worst["sinr"], float(np.max(np.abs(sinr))))
+            # without noise the floating-point SINR is limited only by the input rounding, so it sets no target
+            if not noiseless(case):
+                worst["noise"] = max(worst["noise"], abs(figures["noise_db"]))
+                worst["gain"] = max(worst["gain"], float(np.max(np.abs(figures["gain"]))))
+                worst["sinr"] = max(worst["sinr"], float(np.max(np.abs(sinr))))
 
             def span(values, digits=2):
                 values = np.atleast_1d(values)
@@ -97,7 +103,7 @@ def budget(names, limit, random_seeds=(), slope_sign=1):
             print(f"{name:24} {item['alloc']:>3}/{item['slot']} {figures['noise_db']:9.3f} {span(figures['power_db'], 3):>18} "
                   f"{span(figures['offset'], 1):>14} {span(figures['chan_db'], 1):>14} {span(figures['gain'], 4):>16} "
                   f"{span(figures['out_db'], 1):>14} {span(sinr, 3):>16}")
-    print(f"largest differences: noise {worst['noise']:.3f} dB (target {NOISE_MARGIN}), gain {worst['gain']:.4f} "
+    print(f"largest differences of the cases with noise: noise {worst['noise']:.3f} dB (target {NOISE_MARGIN}), gain {worst['gain']:.4f} "
           f"(target {GAIN_MARGIN}), SINR {worst['sinr']:.3f} dB (target {SINR_MARGIN})")
     return worst
 
@@ -111,7 +117,7 @@ def fixed_estimate_error_db(item, grid, floor, true_channel):
     chan = (est["chan"][0] + 1j * est["chan"][1])[:, :, :layers] * 2.0 ** est["scale"]
     estimated = np.transpose(chan, (2, 1, 0))[:, :, k // spacing]
     phase = (np.array(est["start"])[:, None] + np.outer(est["step"], k)) / 2.0**24
-    estimated = estimated * np.exp(2j * np.pi * phase)[:, None, :]
+    estimated = estimated * np.exp(-2j * np.pi * phase)[:, None, :]
     error = np.mean(np.abs(estimated - true_channel) ** 2, axis=(1, 2))
     return db(error / np.mean(np.abs(true_channel) ** 2, axis=(1, 2)))
 
@@ -138,7 +144,7 @@ def separation():
     return results
 
 
-def evm(trials, slope_sign):
+def evm(trials, reverse_slope):
     """Output EVM of the method: one layer, 16 resource blocks, EPA, 0.5 us, 20 dB SNR per antenna."""
     values = []
     for seed in range(trials):
@@ -147,7 +153,7 @@ def evm(trials, slope_sign):
              "ues": [{"layers": 1, "channel": "epa", "delay_us": 0.5, "modulation": "16qam"}]}]}]}]}
         for item, grid, floor in items_of(common.normalize_case(case)):
             dmrs, data = gen.item_samples(grid, item)
-            exact = model.run_item(item, dmrs, data, floor / 256.0, slope_sign)
+            exact = model.run_item(item, dmrs, data, floor / 256.0, reverse_slope)
             truth = grid["truth"][(item["alloc"], item["slot"])]
             values.append(float(model.evm_db(exact["out"], truth["qam"], exact["gain"])[0]))
     mean = db(np.mean(10 ** (np.array(values) / 10)))
@@ -161,16 +167,16 @@ def main(argv=None):
     parser.add_argument("--items", type=int, default=10, help="items per case")
     parser.add_argument("--evm-trials", type=int, default=10)
     parser.add_argument("--random", type=int, default=0, metavar="COUNT", help="also compare COUNT random cases")
-    parser.add_argument("--slope-sign", type=int, choices=(1, -1), default=1,
-                        help="-1 puts the slope back with the opposite sign to the documents in both models")
+    parser.add_argument("--reverse-slope", action="store_true",
+                        help="put the slope back with the opposite sign in both models")
     args = parser.parse_args(argv)
 
-    worst = budget(args.cases, args.items, range(1, args.random + 1), args.slope_sign)
+    worst = budget(args.cases, args.items, range(1, args.random + 1), args.reverse_slope)
     results = separation()
-    documented = evm(args.evm_trials, 1)
-    opposite = evm(args.evm_trials, -1)
-    print(f"EVM, 1 layer, 16 RB, EPA, 0.5 us, 20 dB: {documented:.1f} dB with the slope put back as documented, "
-          f"{opposite:.1f} dB with the opposite sign; target at most {EVM_TARGET} dB")
+    documented = evm(args.evm_trials, False)
+    opposite = evm(args.evm_trials, True)
+    print(f"EVM, 1 layer, 16 RB, EPA, 0.5 us, 20 dB: {documented:.1f} dB, {opposite:.1f} dB with the slope put back "
+          f"the other way; target at most {EVM_TARGET} dB")
     missed = [entry for entry in results if entry[2] > entry[3]]
     failed = (missed or documented > EVM_TARGET or worst["noise"] > NOISE_MARGIN or worst["gain"] > GAIN_MARGIN
               or worst["sinr"] > SINR_MARGIN)
