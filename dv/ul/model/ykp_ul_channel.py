@@ -121,8 +121,8 @@ def build_subframe(desc, level, rng):
                 symbol = common.data_symbol(ext_cp, slot, index)
                 grid[symbol, band, :] += np.einsum("alk,lk->ka", channel, sent[:, index, :])
 
-            truth[(alloc_index, slot)] = {"channel": np.transpose(channel, (1, 0, 2)), "sent": sent, "qam": qam_symbols, "sending": sending,
-                                          "pilots": pilots}
+            truth[(alloc_index, slot)] = {"channel": np.transpose(channel, (1, 0, 2)), "sent": sent,
+                                          "qam": qam_symbols, "sending": sending, "pilots": pilots}
     return grid, truth
 
 
@@ -143,7 +143,8 @@ def quantize(grid):
     """16-bit I and Q, saturated; also the count of saturated components."""
     real = round_half_away(grid.real)
     imag = round_half_away(grid.imag)
-    clipped = int(np.count_nonzero((real > 32767) | (real < -32768)) + np.count_nonzero((imag > 32767) | (imag < -32768)))
+    clipped = int(np.count_nonzero((real > 32767) | (real < -32768)))
+    clipped += int(np.count_nonzero((imag > 32767) | (imag < -32768)))
     real = np.clip(real, -32768, 32767).astype(np.int64)
     imag = np.clip(imag, -32768, 32767).astype(np.int64)
     return real, imag, clipped

@@ -62,17 +62,9 @@ def output_rows(ext_cp, shortened):
     return output_symbol_base(ext_cp, 1) + data_symbol_count(ext_cp, shortened, 1)
 
 
-def chunk_count(num_rb):
-    return (num_rb + 3) >> 2
-
-
 def chunk_length(num_rb, chunk):
     left = num_rb - 4 * chunk
-    return 48 if left >= 4 else 12 * left
-
-
-def chunk_first(chunk):
-    return CHUNK_SUBCARRIERS * chunk
+    return CHUNK_SUBCARRIERS if left >= 4 else RB_SUBCARRIERS * left
 
 
 # base sequences, TS 36.211 section 5.5.1

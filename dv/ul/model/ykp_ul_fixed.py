@@ -568,8 +568,8 @@ def run_case(case, built, memory, outcomes=None):
         produced = []
         for number, desc in enumerate(cell["descriptors"]):
             for region in gen.output_regions(cell, desc, number):
-                for address in range(region["base"] - gen.GUARD_BYTES, region["base"] + region["bytes"] + gen.GUARD_BYTES,
-                                     16):
+                first, last = region["base"] - gen.GUARD_BYTES, region["base"] + region["bytes"] + gen.GUARD_BYTES
+                for address in range(first, last, 16):
                     expected_memory[address] = (memory.get(address, 0), FULL)
             if number >= consumed:
                 continue
@@ -607,7 +607,8 @@ def run_case(case, built, memory, outcomes=None):
         if not plan.get("timing"):
             apb_end.extend(final_reads(cell, produced, numbered, plan))
 
-    memory_lines = [f"{address:010x} {value:032x} {mask:032x}" for address, (value, mask) in sorted(expected_memory.items())]
+    memory_lines = [f"{address:010x} {value:032x} {mask:032x}"
+                    for address, (value, mask) in sorted(expected_memory.items())]
     return {"memory_lines": memory_lines, "record_lines": records.format_records(by_cell), "record_counts": counts,
             "apb_end": apb_end, "records": by_cell}
 
@@ -617,6 +618,7 @@ def outcomes_from_records(case, observed):
 
     observed: {cell: [record words]} in sequence order. An item without a record under an aborted summary was
     dropped before issue; a descriptor with no record at all was not consumed."""
+    errors = records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR
     outcomes = {}
     for cell in case["cells"]:
         plan = {"items": {}, "aborted": set(), "consumed": 0, "dropped": set()}
@@ -644,8 +646,8 @@ def outcomes_from_records(case, observed):
                     plan["items"][(number, alloc, slot)] = records.ABORTED
                 elif status & records.STATUS_EXPIRED:
                     plan["items"][(number, alloc, slot)] = records.EXPIRED
-                elif status & (records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR):
-                    plan["items"][(number, alloc, slot)] = status & (records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR)
+                elif status & errors:
+                    plan["items"][(number, alloc, slot)] = status & errors
         # a gap before a record with the overflow flag was dropped, any other gap was lost to a write error
         plan["lost"] = set()
         expected_next = 0

@@ -153,7 +153,3 @@ def evm_db(out, qam, gain):
         error = np.mean(np.abs(symbols - qam[layer]) ** 2) / np.mean(np.abs(qam[layer]) ** 2)
         result.append(10 * np.log10(error))
     return np.array(result)
-
-
-def db_ratio(first, second):
-    return 10 * np.log10(first / second)

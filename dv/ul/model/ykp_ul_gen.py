@@ -259,7 +259,7 @@ def run_lines(case, expected):
         for desc in cell["descriptors"]:
             for alloc in desc["allocations"]:
                 rows = common.output_rows(desc["cp"] == "extended", alloc["shortened"])
-                beats += 2 * 3 * common.RB_SUBCARRIERS * alloc["num_rb"] + rows * common.RB_SUBCARRIERS * alloc["num_rb"]
+                beats += (2 * 3 + rows) * common.RB_SUBCARRIERS * alloc["num_rb"]
     lines = [f"CYCLES {WATCHDOG_BASE + CYCLES_PER_BEAT * beats}"]
     for cell in case["cells"]:
         lines.append(f"RECORDS {cell['cell']} {expected['record_counts'].get(cell['cell'], 0)}")
@@ -337,11 +337,12 @@ def random_case(seed, allocations=3):
         first += alloc["num_rb"]
     desc = {"tag": seed & 0xFFFF, "cp": "extended" if rng.random() < 0.2 else "normal",
             "snr_db": float(rng.uniform(-5, 30)), "allocations": allocs}
-    return {"seed": seed, "level": float(rng.choice([256.0, 1024.0, 2048.0])), "cells": [{"cell": 0, "descriptors": [desc]}]}
+    level = float(rng.choice([256.0, 1024.0, 2048.0]))
+    return {"seed": seed, "level": level, "cells": [{"cell": 0, "descriptors": [desc]}]}
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Write the memory image, register script and expected files of a case.")
+    parser = argparse.ArgumentParser(description="Write the memory image, register script and expected files.")
     parser.add_argument("case", help="test case; with --random, the JSON file to write")
     parser.add_argument("outdir", nargs="?")
     parser.add_argument("--no-expected", action="store_true", help="skip the fixed-point model")
@@ -368,8 +369,9 @@ def main(argv=None):
 
         expected = {"record_counts": {}}
         for cell in case["cells"]:
-            expected["record_counts"][cell["cell"]] = sum(
-                2 * len(desc["allocations"]) + 1 if records.descriptor_valid(desc) else 1 for desc in cell["descriptors"])
+            expected["record_counts"][cell["cell"]] = sum(2 * len(desc["allocations"]) + 1
+                                                          if records.descriptor_valid(desc) else 1
+                                                          for desc in cell["descriptors"])
     else:
         import ykp_ul_fixed as fixed
 

@@ -60,7 +60,8 @@ def compare_item(item, grid, noise_floor, reverse_slope=False):
     reference = np.transpose(exact["est"]["smoothed"], (2, 1, 0))
     chan_error = db(np.sum(np.abs(chan - reference) ** 2, axis=(0, 1)) / np.sum(np.abs(reference) ** 2, axis=(0, 1)))
     out = (result["out"][0] + 1j * result["out"][1]) / 4096.0
-    out_error = db(np.sum(np.abs(out - exact["out"]) ** 2, axis=(1, 2)) / np.sum(np.abs(exact["out"]) ** 2, axis=(1, 2)))
+    out_error = db(np.sum(np.abs(out - exact["out"]) ** 2, axis=(1, 2))
+                   / np.sum(np.abs(exact["out"]) ** 2, axis=(1, 2)))
     offset_exact = exact["est"]["offset_turns"] * 2**16
     offset_fixed = np.array([value - 65536 if value >= 32768 else value for value in result["offset"]])
     return {
@@ -73,6 +74,11 @@ def compare_item(item, grid, noise_floor, reverse_slope=False):
         "sinr_fixed": model.sinr_db(out, truth["sent"]),
         "sinr_float": model.sinr_db(exact["out"], truth["sent"]),
     }
+
+
+def span(values, digits=2):
+    values = np.atleast_1d(values)
+    return f"{np.min(values):.{digits}f}..{np.max(values):.{digits}f}"
 
 
 def budget(names, limit, random_seeds=(), reverse_slope=False):
@@ -96,15 +102,12 @@ def budget(names, limit, random_seeds=(), reverse_slope=False):
                 worst["gain"] = max(worst["gain"], float(np.max(np.abs(figures["gain"]))))
                 worst["sinr"] = max(worst["sinr"], float(np.max(np.abs(sinr))))
 
-            def span(values, digits=2):
-                values = np.atleast_1d(values)
-                return f"{np.min(values):.{digits}f}..{np.max(values):.{digits}f}"
-
-            print(f"{name:24} {item['alloc']:>3}/{item['slot']} {figures['noise_db']:9.3f} {span(figures['power_db'], 3):>18} "
-                  f"{span(figures['offset'], 1):>14} {span(figures['chan_db'], 1):>14} {span(figures['gain'], 4):>16} "
+            print(f"{name:24} {item['alloc']:>3}/{item['slot']} {figures['noise_db']:9.3f} "
+                  f"{span(figures['power_db'], 3):>18} {span(figures['offset'], 1):>14} "
+                  f"{span(figures['chan_db'], 1):>14} {span(figures['gain'], 4):>16} "
                   f"{span(figures['out_db'], 1):>14} {span(sinr, 3):>16}")
-    print(f"largest differences of the cases with noise: noise {worst['noise']:.3f} dB (target {NOISE_MARGIN}), gain {worst['gain']:.4f} "
-          f"(target {GAIN_MARGIN}), SINR {worst['sinr']:.3f} dB (target {SINR_MARGIN})")
+    print(f"largest differences of the cases with noise: noise {worst['noise']:.3f} dB (target {NOISE_MARGIN}), "
+          f"gain {worst['gain']:.4f} (target {GAIN_MARGIN}), SINR {worst['sinr']:.3f} dB (target {SINR_MARGIN})")
     return worst
 
 
@@ -149,7 +152,8 @@ def evm(trials, reverse_slope):
     values = []
     for seed in range(trials):
         case = {"seed": 500 + seed, "cells": [{"cell": 0, "descriptors": [{"tag": seed, "snr_db": 20.0, "allocations": [
-            {"num_rb": 16, "layers": 1, "spacing": 2, "smooth": 5, "slots": [{"first_rb": 30, "group": seed % 30, "shift": [0]}],
+            {"num_rb": 16, "layers": 1, "spacing": 2, "smooth": 5,
+             "slots": [{"first_rb": 30, "group": seed % 30, "shift": [0]}],
              "ues": [{"layers": 1, "channel": "epa", "delay_us": 0.5, "modulation": "16qam"}]}]}]}]}
         for item, grid, floor in items_of(common.normalize_case(case)):
             dmrs, data = gen.item_samples(grid, item)
