@@ -39,6 +39,18 @@ def floor_shift(values, shift):
     return (values >> np.maximum(shift, 0)) << np.maximum(-shift, 0)
 
 
+class WidthError(ValueError):
+    pass
+
+
+def fits(values, width, name):
+    """Raise when a value that the documents state fits a signed width does not, since the hardware would wrap."""
+    values = as_int(values)
+    if values.size and (values.min() < -(1 << (width - 1)) or values.max() >= 1 << (width - 1)):
+        raise WidthError(f"{name} outside {width} bits signed: {values.min()} to {values.max()}")
+    return values
+
+
 def sat(values, width):
     return np.clip(as_int(values), -(1 << (width - 1)), (1 << (width - 1)) - 1)
 
@@ -200,7 +212,9 @@ def despread(item, v_re, v_im):
     own_im = spacing * v_im.reshape(groups, spacing).sum(axis=1)
     total_re = np.where(inner, total_re, own_re)
     total_im = np.where(inner, total_im, own_im)
-    return rnd(total_re, s_g + 1), rnd(total_im, s_g + 1)
+    fits(total_re, 24, "despread sum T")
+    fits(total_im, 24, "despread sum T")
+    return fits(rnd(total_re, s_g + 1), 18, "despread value P"), fits(rnd(total_im, s_g + 1), 18, "despread value P")
 
 
 def estimate(item, dmrs, noise_floor):
@@ -214,8 +228,8 @@ def estimate(item, dmrs, noise_floor):
     r_re, r_im = reference(item)
 
     # least squares
-    z_re = rnd(y_re * r_re[:, None] + y_im * r_im[:, None], 13)
-    z_im = rnd(y_im * r_re[:, None] - y_re * r_im[:, None], 13)
+    z_re = fits(rnd(y_re * r_re[:, None] + y_im * r_im[:, None], 13), 18, "least squares z")
+    z_im = fits(rnd(y_im * r_re[:, None] - y_re * r_im[:, None], 13), 18, "least squares z")
 
     # cyclic shift, occ and despreading
     k = np.arange(m, dtype=np.int64)
@@ -226,6 +240,8 @@ def estimate(item, dmrs, noise_floor):
         turn = (item["shift"][l] * k) % 12
         for a in range(common.NUM_ANTENNAS):
             u_re, u_im = shift_rotate(z_re[:, a], z_im[:, a], turn)
+            fits(u_re, 19, "rotated value v")
+            fits(u_im, 19, "rotated value v")
             p_re[l, a], p_im[l, a] = despread(item, sign * u_re, sign * u_im)
 
     # pass 1: slope
@@ -233,6 +249,7 @@ def estimate(item, dmrs, noise_floor):
     for l in range(layers):
         product = cmul((p_re[l, :, 1:], p_im[l, :, 1:]), conj((p_re[l, :, :-1], p_im[l, :, :-1])))
         correlation = (int(product[0].sum()), int(product[1].sum()))
+        fits(np.array(correlation), 48, "correlation C")
         angle = cordic_step(correlation, spacing)
         thetas.append(signed24(spacing * angle))
         offsets.append(int(sat(-rnd(angle, 8), 16)))
@@ -254,18 +271,21 @@ def estimate(item, dmrs, noise_floor):
         phase = (-g * thetas[l]) % (1 << 24)
         index = ((phase + (1 << 11)) >> 12) % 4096
         e_re, e_im = fold(REF_TABLE, index + 1024), fold(REF_TABLE, index)
-        x_re[l] = rnd(p_re[l] * e_re - p_im[l] * e_im, 14)
-        x_im[l] = rnd(p_re[l] * e_im + p_im[l] * e_re, 14)
+        x_re[l] = fits(rnd(p_re[l] * e_re - p_im[l] * e_im, 14), 18, "slope-free value X")
+        x_im[l] = fits(rnd(p_re[l] * e_im + p_im[l] * e_re, 14), 18, "slope-free value X")
     running_re = np.concatenate([np.zeros(x_re.shape[:2] + (1,), dtype=np.int64), np.cumsum(x_re, axis=2)], axis=2)
     running_im = np.concatenate([np.zeros(x_im.shape[:2] + (1,), dtype=np.int64), np.cumsum(x_im, axis=2)], axis=2)
     sum_re = running_re[:, :, high + 1] - running_re[:, :, low]
     sum_im = running_im[:, :, high + 1] - running_im[:, :, low]
-    y2 = (rnd(sum_re * second[count], 15), rnd(sum_im * second[count], 15))
-    y3 = (rnd(sum_re * third[count], 15), rnd(sum_im * third[count], 15))
+    fits(sum_re, 22, "smoothing sum")
+    fits(sum_im, 22, "smoothing sum")
+    y2 = tuple(fits(rnd(part * second[count], 15), 18, "smoothed Y") for part in (sum_re, sum_im))
+    y3 = tuple(fits(rnd(part * third[count], 15), 18, "smoothed Y'") for part in (sum_re, sum_im))
 
     # pass 2: noise and power
     residual = np.sum((x_re - y2[0]) ** 2 + (x_im - y2[1]) ** 2)
     powers_sum = [int(np.sum(y2[0][l] ** 2 + y2[1][l] ** 2)) for l in range(layers)]
+    fits(np.array([int(residual)] + powers_sum), 56, "noise and power sums")
     neighbours = (g >= 1).astype(np.int64) + (g <= groups - 2).astype(np.int64)
     correction = sum(window_correction(spacing, int(c), int(b)) for c, b in zip(count, neighbours))
     limit = (1 << 40) - 1
@@ -443,6 +463,8 @@ def equalize(item, weights, start, step, data):
         x = (np.zeros((symbols, m), dtype=np.int64), np.zeros((symbols, m), dtype=np.int64))
         for a in range(common.NUM_ANTENNAS):
             x = cadd(x, cmul((weight_re[:, l, a], weight_im[:, l, a]), (real[:, :, a], imag[:, :, a])))
+        fits(x[0], 35, "equalizer sum x")
+        fits(x[1], 35, "equalizer sum x")
         amount = np.clip(-exponent - 14, -18, 36)
         v = cmap(sat, cmap(rnd, x, amount), 18)
         cosine, sine = rotation((start[l] + k * step[l]) % (1 << 24))
