@@ -301,7 +301,7 @@ def random_allocation(rng, first_rb, max_rb=24):
     """One valid allocation as the accuracy runs draw them: 1 to 4 layers over one or two UEs."""
     num_rb = int(rng.integers(1, max_rb + 1))
     layers = int(rng.integers(1, 5))
-    spacing = int(rng.choice([value for value in common.SPACINGS if value >= max(layers, 2 if num_rb < 3 else 1)]))
+    spacing = int(rng.choice([value for value in common.SPACINGS if value >= layers]))
     step = 12 // spacing
     offset = int(rng.integers(0, step))
     picks = rng.permutation(spacing)[:layers]
