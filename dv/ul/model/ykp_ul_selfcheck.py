@@ -73,6 +73,7 @@ def compare_item(item, grid, noise_floor, reverse_slope=False):
         "out_db": out_error,
         "sinr_fixed": model.sinr_db(out, truth["sent"]),
         "sinr_float": model.sinr_db(exact["out"], truth["sent"]),
+        "sigma_limited": est["sigma"] == (1 << 24) - 1,
     }
 
 
@@ -86,6 +87,7 @@ def budget(names, limit, random_seeds=(), reverse_slope=False):
     print(f"{'case':24} {'item':>6} {'noise dB':>9} {'power dB':>18} {'offset':>14} {'chan dB':>14} {'gain':>16} "
           f"{'out dB':>14} {'SINR diff dB':>16}")
     worst = {"noise": 0.0, "gain": 0.0, "sinr": 0.0}
+    limited = {"items": 0, "gain": 0.0, "sinr": 0.0}
     sources = [(name, common.load_case(os.path.join(CASES, name + ".json"))) for name in names]
     sources += [(f"random {seed}", common.normalize_case(gen.random_case(seed))) for seed in random_seeds]
     for name, case in sources:
@@ -97,6 +99,10 @@ def budget(names, limit, random_seeds=(), reverse_slope=False):
             figures = compare_item(item, grid, floor, reverse_slope)
             sinr = figures["sinr_fixed"] - figures["sinr_float"]
             # without noise the floating-point SINR is limited only by the input rounding, so it sets no target
+            if figures["sigma_limited"]:
+                limited["items"] += 1
+                limited["gain"] = max(limited["gain"], float(np.max(np.abs(figures["gain"]))))
+                limited["sinr"] = max(limited["sinr"], float(np.max(np.abs(sinr))))
             if not noiseless(case):
                 worst["noise"] = max(worst["noise"], abs(figures["noise_db"]))
                 worst["gain"] = max(worst["gain"], float(np.max(np.abs(figures["gain"]))))
@@ -108,6 +114,8 @@ def budget(names, limit, random_seeds=(), reverse_slope=False):
                   f"{span(figures['out_db'], 1):>14} {span(sinr, 3):>16}")
     print(f"largest differences of the cases with noise: noise {worst['noise']:.3f} dB (target {NOISE_MARGIN}), "
           f"gain {worst['gain']:.4f} (target {GAIN_MARGIN}), SINR {worst['sinr']:.3f} dB (target {SINR_MARGIN})")
+    print(f"items with sigma at 2^24 - 1: {limited['items']}, largest gain difference {limited['gain']:.4f}, "
+          f"largest SINR difference {limited['sinr']:.3f} dB")
     return worst
 
 
