@@ -156,20 +156,26 @@ def separation():
 
 
 def evm(trials, reverse_slope):
-    """Output EVM of the method: one layer, 16 resource blocks, EPA, 0.5 us, 20 dB SNR per antenna."""
-    values = []
+    """Output EVM of the method and of the fixed-point model: one layer, 16 resource blocks, EPA, 0.5 us, 20 dB
+    SNR per antenna, averaged in power over the trials' items."""
+    exact_values = []
+    fixed_values = []
     for seed in range(trials):
         case = {"seed": 500 + seed, "cells": [{"cell": 0, "descriptors": [{"tag": seed, "snr_db": 20.0, "allocations": [
             {"num_rb": 16, "layers": 1, "spacing": 2, "smooth": 5,
              "slots": [{"first_rb": 30, "group": seed % 30, "shift": [0]}],
              "ues": [{"layers": 1, "channel": "epa", "delay_us": 0.5, "modulation": "16qam"}]}]}]}]}
         for item, grid, floor in items_of(common.normalize_case(case)):
+            truth = grid["truth"][(item["alloc"], item["slot"])]
             dmrs, data = gen.item_samples(grid, item)
             exact = model.run_item(item, dmrs, data, floor / 256.0, reverse_slope)
-            truth = grid["truth"][(item["alloc"], item["slot"])]
-            values.append(float(model.evm_db(exact["out"], truth["qam"], exact["gain"])[0]))
-    mean = db(np.mean(10 ** (np.array(values) / 10)))
-    return mean
+            exact_values.append(float(model.evm_db(exact["out"], truth["qam"], exact["gain"])[0]))
+            dmrs, data = gen.item_samples(grid, item, complex_values=False)
+            result = fixed.run_item(item, dmrs, data, floor, reverse_slope)
+            out = (result["out"][0] + 1j * result["out"][1]) / 4096.0
+            gain = np.array(result["gain"]) / 32768.0
+            fixed_values.append(float(model.evm_db(out, truth["qam"], gain)[0]))
+    return tuple(db(np.mean(10 ** (np.array(values) / 10))) for values in (exact_values, fixed_values))
 
 
 def main(argv=None):
@@ -185,12 +191,12 @@ def main(argv=None):
 
     worst = budget(args.cases, args.items, range(1, args.random + 1), args.reverse_slope)
     results = separation()
-    documented = evm(args.evm_trials, False)
-    opposite = evm(args.evm_trials, True)
-    print(f"EVM, 1 layer, 16 RB, EPA, 0.5 us, 20 dB: {documented:.1f} dB, {opposite:.1f} dB with the slope put back "
-          f"the other way; target at most {EVM_TARGET} dB")
+    exact, result = evm(args.evm_trials, False)
+    opposite, _ = evm(args.evm_trials, True)
+    print(f"EVM, 1 layer, 16 RB, EPA, 0.5 us, 20 dB: floating-point {exact:.1f} dB, fixed-point {result:.1f} dB, "
+          f"floating-point with the slope put back the other way {opposite:.1f} dB; target at most {EVM_TARGET} dB")
     missed = [entry for entry in results if entry[2] > entry[3]]
-    failed = (missed or documented > EVM_TARGET or worst["noise"] > NOISE_MARGIN or worst["gain"] > GAIN_MARGIN
+    failed = (missed or exact > EVM_TARGET or result > EVM_TARGET or worst["noise"] > NOISE_MARGIN or worst["gain"] > GAIN_MARGIN
               or worst["sinr"] > SINR_MARGIN)
     print("FAIL" if failed else "PASS")
     return 1 if failed else 0
