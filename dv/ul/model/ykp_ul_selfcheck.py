@@ -196,8 +196,8 @@ def main(argv=None):
     print(f"EVM, 1 layer, 16 RB, EPA, 0.5 us, 20 dB: floating-point {exact:.1f} dB, fixed-point {result:.1f} dB, "
           f"floating-point with the slope put back the other way {opposite:.1f} dB; target at most {EVM_TARGET} dB")
     missed = [entry for entry in results if entry[2] > entry[3]]
-    failed = (missed or exact > EVM_TARGET or result > EVM_TARGET or worst["noise"] > NOISE_MARGIN or worst["gain"] > GAIN_MARGIN
-              or worst["sinr"] > SINR_MARGIN)
+    failed = missed or exact > EVM_TARGET or result > EVM_TARGET
+    failed = failed or worst["noise"] > NOISE_MARGIN or worst["gain"] > GAIN_MARGIN or worst["sinr"] > SINR_MARGIN
     print("FAIL" if failed else "PASS")
     return 1 if failed else 0
 
