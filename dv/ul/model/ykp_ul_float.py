@@ -138,6 +138,10 @@ def sinr_db(out, sent):
     for layer in range(out.shape[0]):
         x = out[layer].ravel()
         s = sent[layer].ravel()
+        if not np.any(s):
+            # a layer that nobody sends has no SINR
+            result.append(np.nan)
+            continue
         bias = np.vdot(s, x) / np.vdot(s, s)
         error = x - bias * s
         result.append(10 * np.log10(np.abs(bias) ** 2 * np.mean(np.abs(s) ** 2) / np.mean(np.abs(error) ** 2)))

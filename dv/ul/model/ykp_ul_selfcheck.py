@@ -13,6 +13,7 @@ import ykp_ul_common as common  # noqa: E402
 import ykp_ul_fixed as fixed  # noqa: E402
 import ykp_ul_float as model  # noqa: E402
 import ykp_ul_gen as gen  # noqa: E402
+import ykp_ul_records as records  # noqa: E402
 
 CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases")
 
@@ -30,16 +31,18 @@ def noiseless(case):
 
 
 def items_of(case):
-    """(item, grid, noise floor) of every item of a case."""
+    """(item, grid, noise floor) of every item of a valid allocation of a case."""
     case = gen.place(case)
     built = gen.build_grids(case)
     for cell in case["cells"]:
         regs = gen.cell_regs(cell)
         for number, desc in enumerate(cell["descriptors"]):
             grid = built[(cell["cell"], number)]
+            if not records.descriptor_valid(desc):
+                continue
             for alloc_index, slot in common.items_of_desc(desc):
-                item = common.item_params(desc, alloc_index, slot)
-                yield item, grid, regs["NOISE_FLOOR"]
+                if records.allocation_valid(desc["allocations"][alloc_index]):
+                    yield common.item_params(desc, alloc_index, slot), grid, regs["NOISE_FLOOR"]
 
 
 def db(value):
@@ -94,19 +97,17 @@ def budget(names, limit, random_seeds=(), reverse_slope=False):
         for count, (item, grid, floor) in enumerate(items_of(case)):
             if count >= limit:
                 break
-            if not (1 <= item["layers"] <= item["spacing"]):
-                continue
             figures = compare_item(item, grid, floor, reverse_slope)
             sinr = figures["sinr_fixed"] - figures["sinr_float"]
             # without noise the floating-point SINR is limited only by the input rounding, so it sets no target
             if figures["sigma_limited"]:
                 limited["items"] += 1
                 limited["gain"] = max(limited["gain"], float(np.max(np.abs(figures["gain"]))))
-                limited["sinr"] = max(limited["sinr"], float(np.max(np.abs(sinr))))
+                limited["sinr"] = max(limited["sinr"], float(np.nanmax(np.abs(sinr), initial=0.0)))
             if not noiseless(case):
                 worst["noise"] = max(worst["noise"], abs(figures["noise_db"]))
                 worst["gain"] = max(worst["gain"], float(np.max(np.abs(figures["gain"]))))
-                worst["sinr"] = max(worst["sinr"], float(np.max(np.abs(sinr))))
+                worst["sinr"] = max(worst["sinr"], float(np.nanmax(np.abs(sinr), initial=0.0)))
 
             print(f"{name:24} {item['alloc']:>3}/{item['slot']} {figures['noise_db']:9.3f} "
                   f"{span(figures['power_db'], 3):>18} {span(figures['offset'], 1):>14} "
