@@ -104,7 +104,8 @@ def descriptor_records(desc, index, results, outcomes=None, aborted=False):
     """Records of one descriptor in production order.
 
     results[(alloc, slot)] holds the item's figures from the fixed-point model. outcomes, by item, is DONE,
-    EXPIRED, ABORTED (stopped in the pipeline), DROPPED (not issued when an abort came) or a status to add
+    EXPIRED, ABORTED (stopped in the pipeline, counted as issued), DROPPED (not issued when an abort came, counted
+    as aborted in the summary) or a status to add
     (STATUS_READ_ERROR, STATUS_WRITE_ERROR); by default every item of a valid allocation is DONE."""
     tag = desc["tag"]
     if not descriptor_valid(desc):
@@ -119,7 +120,8 @@ def descriptor_records(desc, index, results, outcomes=None, aborted=False):
             counts["aborted"] += 1
             continue
         if outcome == ABORTED:
-            counts["aborted"] += 1
+            # stopped in the pipeline, so it counts as issued
+            counts["processed"] += 1
             records.append(item_record(tag, alloc_index, slot, STATUS_ABORTED))
             continue
         if outcome == EXPIRED:
