@@ -309,6 +309,7 @@ def spec_checks(spec, case, outdir):
 
         # records per descriptor in order: items, then the summary
         position = 0
+        produced = 0
         held = len(descs)
         if faulty and fault in ("descriptor_read", "table_read"):
             held = spec["desc"]
@@ -338,8 +339,12 @@ def spec_checks(spec, case, outdir):
                 continue
             expect(f"cell {number} descriptor {index} summary status", summary["status"], 0)
             expect(f"cell {number} descriptor {index} summary processed", summary["counts"][0], 2 * allocations)
+            order = [(alloc, slot) for alloc in range(allocations) for slot in (0, 1)]
+            if lost and produced <= lost[0] < produced + len(order):
+                del order[lost[0] - produced]
+            produced += 2 * allocations + 1
             expect(f"cell {number} descriptor {index} item order", [(item["alloc"], item["slot"]) for item in items],
-                   [(alloc, slot) for alloc in range(allocations) for slot in (0, 1)])
+                   order)
             for item in items:
                 status = 0
                 if faulty and index == spec.get("desc") and item["alloc"] == spec.get("alloc") \
@@ -403,10 +408,11 @@ def read_checks(case_path, outdir):
     expected = {}
     chunks = {}
 
+    # a word can belong to the bands of several items where allocations overlap
     def add(address, count, chunk=None):
         expected[address] = expected.get(address, 0) + count
         if chunk is not None:
-            chunks[address] = chunk
+            chunks.setdefault(address, set()).add(chunk)
 
     for cell in case["cells"]:
         if not cell["enable"]:
@@ -445,7 +451,7 @@ def read_checks(case_path, outdir):
         if (address in chunks) != (ident == 0) and address in expected:
             failures.append(f"read of {beats} beats at 0x{address:010x} with ID {ident}")
         if ident == 0 and address in chunks and address + 16 * (beats - 1) in chunks \
-                and chunks[address] != chunks[address + 16 * (beats - 1)]:
+                and not chunks[address] & chunks[address + 16 * (beats - 1)]:
             failures.append(f"grid read of {beats} beats at 0x{address:010x} crosses a chunk boundary")
         for beat in range(beats):
             word = address + 16 * beat
