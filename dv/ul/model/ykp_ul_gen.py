@@ -259,10 +259,16 @@ def run_lines(case, expected):
         for desc in cell["descriptors"]:
             for alloc in desc["allocations"]:
                 rows = common.output_rows(desc["cp"] == "extended", alloc["shortened"])
-                beats += 2 * 3 * common.RB_SUBCARRIERS * alloc["num_rb"] + rows * common.RB_SUBCARRIERS * alloc["num_rb"]
+                beats += (2 * 3 + rows) * common.RB_SUBCARRIERS * alloc["num_rb"]
     lines = [f"CYCLES {WATCHDOG_BASE + CYCLES_PER_BEAT * beats}"]
     for cell in case["cells"]:
         lines.append(f"RECORDS {cell['cell']} {expected['record_counts'].get(cell['cell'], 0)}")
+    for entry in case.get("axi_errors", []):
+        import ykp_ul_fixed as fixed
+
+        address, _ = fixed.error_address(case, entry)
+        direction = "WRITE" if entry["kind"] in ("output_write", "record_write") else "READ"
+        lines.append(f"AXI_{direction}_ERROR {address:010x} {entry.get('resp', 2)}")
     for cell in case["cells"]:
         lines.append(f"DUMP {cell['rring_base']:010x} {64 << cell['rring_log2']}")
         for number, desc in enumerate(cell["descriptors"]):
@@ -295,7 +301,7 @@ def random_allocation(rng, first_rb, max_rb=24):
     """One valid allocation as the accuracy runs draw them: 1 to 4 layers over one or two UEs."""
     num_rb = int(rng.integers(1, max_rb + 1))
     layers = int(rng.integers(1, 5))
-    spacing = int(rng.choice([value for value in common.SPACINGS if value >= max(layers, 2 if num_rb < 3 else 1)]))
+    spacing = int(rng.choice([value for value in common.SPACINGS if value >= layers]))
     step = 12 // spacing
     offset = int(rng.integers(0, step))
     picks = rng.permutation(spacing)[:layers]
@@ -331,11 +337,12 @@ def random_case(seed, allocations=3):
         first += alloc["num_rb"]
     desc = {"tag": seed & 0xFFFF, "cp": "extended" if rng.random() < 0.2 else "normal",
             "snr_db": float(rng.uniform(-5, 30)), "allocations": allocs}
-    return {"seed": seed, "level": float(rng.choice([256.0, 1024.0, 2048.0])), "cells": [{"cell": 0, "descriptors": [desc]}]}
+    level = float(rng.choice([256.0, 1024.0, 2048.0]))
+    return {"seed": seed, "level": level, "cells": [{"cell": 0, "descriptors": [desc]}]}
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Write the memory image, register script and expected files of a case.")
+    parser = argparse.ArgumentParser(description="Write the memory image, register script and expected files.")
     parser.add_argument("case", help="test case; with --random, the JSON file to write")
     parser.add_argument("outdir", nargs="?")
     parser.add_argument("--no-expected", action="store_true", help="skip the fixed-point model")
@@ -362,8 +369,9 @@ def main(argv=None):
 
         expected = {"record_counts": {}}
         for cell in case["cells"]:
-            expected["record_counts"][cell["cell"]] = sum(
-                2 * len(desc["allocations"]) + 1 if records.descriptor_valid(desc) else 1 for desc in cell["descriptors"])
+            expected["record_counts"][cell["cell"]] = sum(2 * len(desc["allocations"]) + 1
+                                                          if records.descriptor_valid(desc) else 1
+                                                          for desc in cell["descriptors"])
     else:
         import ykp_ul_fixed as fixed
 
