@@ -476,8 +476,8 @@ def model_check(label, outdir, extra):
     code, text = run([sys.executable, CHECKER, outdir] + extra, log=os.path.join(outdir, "check.log"))
     for line in text.splitlines()[-60:]:
         print(line)
-    lines = [line.strip() for line in text.splitlines() if line.strip()]
-    if code != 0 or not lines or lines[-1] != "PASS":
+    checked = closing_line(text)
+    if code != 0 or checked is None or checked[1] != 0 or checked[0] == 0:
         print(f"{label}: checker reports a mismatch or did not finish (exit code {code})")
         return False
     return True
