@@ -581,7 +581,12 @@ def main(argv=None):
 
         # ordering of records after their outputs, and stray writes
         checks, failures, cycles = order_checks(outdir)
-        if not any(word.startswith("+reset_after") for word in plusargs):
+        # a reset repeats reads and an error response cuts a cell's fetches short
+        with open(case_path) as handle:
+            faulted = "axi_errors" in json.load(handle)
+        if faulted or any(word.startswith("+reset_after") for word in plusargs):
+            print(f"{label}: read counts not checked in a run with a reset or error responses")
+        else:
             read_count, read_failures = read_checks(case_path, outdir)
             checks += read_count
             failures += read_failures
