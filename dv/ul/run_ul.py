@@ -78,6 +78,8 @@ def read_log(outdir):
                 events.append(("AR", int(words[1]), int(words[2], 16), int(words[3]), int(words[4])))
             elif words[0] == "B":
                 events.append(("B", int(words[1]), int(words[2], 16), int(words[3]), int(words[4]), int(words[5])))
+            elif words[0] == "STATUS":
+                events.append(("STATUS", int(words[1]), int(words[2], 16), int(words[3])))
             elif words[0] == "RECORD":
                 events.append(("RECORD",) + tuple(int(word) for word in words[1:8]) + (int(words[8], 16),))
     return events
@@ -180,8 +182,12 @@ SPEC_TESTS = {
     "ul_err_fetch": {"case": "ul_tb_errors", "fault": "descriptor_read", "desc": 1},
     "ul_err_table": {"case": "ul_tb_errors", "fault": "table_read", "desc": 1},
     "ul_abort": {"case": "ul_tb_mixed", "fault": "abort", "cell": 0, "after": 15000},
+    "ul_ring_full": {"case": "ul_tb_ring_full", "fault": "ring_full"},
 }
 FAULT_CELL = 0
+
+# cases played again with the check of STATUS bits 5:4 against the descriptors still in work
+HELD_TESTS = {"ul_desc_held": "ul_tb_full_band"}
 REG_OFFSET = {"CTRL": 0x00, "STATUS": 0x04, "IRQ_STATUS": 0x08, "DRING_CONS": 0x20, "RRING_WR": 0x30,
               "CNT_ITEMS": 0x44, "CNT_DROPPED": 0x48, "CNT_DESC_ERROR": 0x4C, "CNT_ALLOC_ERROR": 0x50,
               "CNT_RD_ERROR": 0x54, "CNT_WR_ERROR": 0x58, "CNT_RPT_ERROR": 0x5C, "CNT_EXPIRED": 0x60}
@@ -227,6 +233,9 @@ def fault_setup(spec, case_path, outdir):
         counts[FAULT_CELL] = sum(2 * len(entry["allocations"]) + 1 for entry in cell["descriptors"][:spec["desc"]])
     elif fault == "abort":
         plusargs += [f"+abort_cell={spec['cell']}", f"+abort_after={spec['after']}"]
+    elif fault == "ring_full":
+        # software never reads the ring, so the records past its size are dropped
+        lines.append(f"COUNT_DROPPED {FAULT_CELL}")
     run_path = os.path.join(outdir, "run.txt")
     with open(run_path) as handle:
         kept = [line for line in handle.read().splitlines() if not line.startswith("RECORDS")]
@@ -305,6 +314,16 @@ def spec_checks(spec, case, outdir):
             expect(f"cell {number} records written twice", len(written), len(own))
         expected_sequences = [value for value in range(len(own) + len(lost)) if value not in lost]
         expect(f"cell {number} sequence numbers", sequences, expected_sequences)
+        if fault == "ring_full" and number == FAULT_CELL:
+            size = 1 << cell["rring_log2"]
+            total = sum(2 * len(desc["allocations"]) + 1 for desc in descs)
+            expect("records written into a full ring", len(own), size)
+            expect("CNT_DROPPED", reg(number, "CNT_DROPPED"), total - size)
+            expect("RRING_WR", reg(number, "RRING_WR"), size)
+            expect("IRQ_STATUS record dropped", reg(number, "IRQ_STATUS") & 0x10, 0x10)
+            expect("CNT_ITEMS", reg(number, "CNT_ITEMS"), total - len(descs))
+            expect("STATUS", reg(number, "STATUS"), 0x01)
+            continue
         expect(f"cell {number} overflow flags", sum(record["overflow"] for record in own), 0)
 
         # records per descriptor in order: items, then the summary
@@ -483,6 +502,48 @@ def model_check(label, outdir, extra):
     return True
 
 
+def held_checks(case_path, outdir):
+    """A descriptor is held from the start of its fetch until its summary is produced, and that comes
+    after every grid read of its items: STATUS bits 5:4 sampled after a descriptor's fetch started
+    and before one of its grid reads must count it."""
+    events = read_log(outdir)
+    if events is None:
+        return 0, ["no axi_log.txt from the testbench"]
+    common, case = placed_case(case_path)
+    fetch = {}
+    grids = []
+    for cell in case["cells"]:
+        size = 1 << cell["dring_log2"]
+        for number, desc in enumerate(cell["descriptors"]):
+            fetch[cell["dring_base"] + 16 * (number % size)] = (cell["cell"], number)
+            symbols = common.symbols_per_subframe(desc["cp"] == "extended")
+            grids.append((desc["grid_addr"], desc["grid_addr"] + symbols * desc["stride"], cell["cell"], number))
+    fetched = {}
+    last_read = {}
+    for event in events:
+        if event[0] != "AR":
+            continue
+        _, ident, address, _, cycle = event
+        if ident == 1 and address in fetch:
+            fetched.setdefault(fetch[address], cycle)
+        if ident == 0:
+            for low, high, cell, number in grids:
+                if low <= address < high:
+                    last_read[(cell, number)] = max(last_read.get((cell, number), 0), cycle)
+    checks, failures = 0, []
+    for event in events:
+        if event[0] != "STATUS":
+            continue
+        _, cell, value, sampled = event
+        owed = [number for (owner, number), start in fetched.items()
+                if owner == cell and start < sampled and last_read.get((owner, number), 0) > sampled + 4]
+        checks += 1
+        if (value >> 4) & 3 < min(len(owed), 2):
+            failures.append(f"cell {cell} STATUS 0x{value:02x} at cycle {sampled}: descriptors {owed} were fetched "
+                            f"and still had grid reads to come, so their summaries were not produced")
+    return checks, failures
+
+
 def simulate(args, label, outdir, plusargs):
     if args.sim_cmd:
         command = args.sim_cmd + " " + " ".join(shlex.quote(word) for word in plusargs)
@@ -531,7 +592,7 @@ def main(argv=None):
         case, extra = fault_setup(spec, case_path, outdir)
         plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"] + extra
     elif is_case:
-        case_path = os.path.join(CASES, args.test + ".json")
+        case_path = os.path.join(CASES, HELD_TESTS.get(args.test, args.test) + ".json")
         if not os.path.exists(case_path):
             print(f"no case {os.path.relpath(case_path, ROOT)}")
             print(f"{label}: FAIL")
@@ -590,6 +651,10 @@ def main(argv=None):
             read_count, read_failures = read_checks(case_path, outdir)
             checks += read_count
             failures += read_failures
+        if args.test in HELD_TESTS:
+            held_count, held_failures = held_checks(case_path, outdir)
+            checks += held_count
+            failures += held_failures
         for line in failures[:50]:
             print(f"order: {line}")
         for line, _, _, _ in cycles:

@@ -30,6 +30,7 @@ module ykp_ul_tb;
   localparam logic [11:0] RegRringBaseHi = 12'h28;
   localparam logic [11:0] RegRringLog2 = 12'h2C;
   localparam logic [11:0] RegRringWr = 12'h30;
+  localparam logic [11:0] RegCntDropped = 12'h48;
   localparam logic [11:0] RegCntDescError = 12'h4C;
   localparam logic [11:0] RegLastCell = 12'h60;
   localparam logic [31:0] IdValue = 32'h594B_5501;
@@ -291,6 +292,7 @@ module ykp_ul_tb;
   longint unsigned cycles_limit;
   int unsigned records_expected[NumCells];
   bit records_given[NumCells];
+  bit count_dropped[NumCells];
   logic [39:0] dump_base[$];
   longint unsigned dump_bytes[$];
 
@@ -672,6 +674,11 @@ module ykp_ul_tb;
           records_expected[cell_id] = count;
           records_given[cell_id] = 1;
         end
+      end else if (keyword == "COUNT_DROPPED") begin
+        // the cell's records are complete when those written and those dropped reach RECORDS
+        fields = $sscanf(text, "COUNT_DROPPED %d", cell_id) == 1 && cell_id >= 0 &&
+            cell_id < NumCells;
+        if (fields) count_dropped[cell_id] = 1;
       end else if (keyword == "DUMP") begin
         fields = $sscanf(text, "DUMP %h %d", address, value) == 2 && address % BeatBytes == 0;
         if (fields) begin
@@ -761,6 +768,14 @@ module ykp_ul_tb;
     return 1;
   endfunction
 
+  // STATUS with the cycle of its sampling, for the descriptors-held check of the runner
+  task automatic log_status(int cell_id);
+    logic [31:0] data;
+    longint unsigned sampled = cycle;
+    reg_read(CellBase[cell_id] + RegStatus, data);
+    if (log_fd != 0) $fdisplay(log_fd, "STATUS %0d %08h %0d", cell_id, data, sampled);
+  endtask
+
   // poll RRING_WR until every cell has its records, or the reset or the watchdog comes first
   task automatic wait_records(longint unsigned started, output bit interrupted);
     logic [31:0] data;
@@ -772,6 +787,11 @@ module ykp_ul_tb;
         if (!records_given[c]) continue;
         reg_read(CellBase[c] + RegRringWr, data);
         write_index[c] = data[15:0];
+        if (count_dropped[c]) begin
+          reg_read(CellBase[c] + RegCntDropped, data);
+          write_index[c] += data[15:0];
+        end
+        log_status(c);
       end
       if (records_done(write_index)) break;
       if (u_watchdog.fired) break;
@@ -888,7 +908,7 @@ module ykp_ul_tb;
     // quiet period: no extra record, nothing outstanding
     wait_cycles(2048);
     for (int c = 0; c < NumCells; c++) begin
-      if (!records_given[c]) continue;
+      if (!records_given[c] || count_dropped[c]) continue;
       reg_expect(CellBase[c] + RegRringWr, records_expected[c], 32'h0000_FFFF, $sformatf(
                  "cell %0d RRING_WR at the end", c));
     end
@@ -1145,6 +1165,7 @@ module ykp_ul_tb;
     for (int c = 0; c < NumCells; c++) begin
       records_expected[c] = 0;
       records_given[c] = 0;
+      count_dropped[c] = 0;
       rring_lo[c] = 0;
       rring_hi[c] = 0;
       rring_base[c] = 0;
