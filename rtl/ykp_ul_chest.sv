@@ -375,9 +375,9 @@ module ykp_ul_chest
   always_ff @(posedge clk) begin
     if (cordic_done) begin
       for (int l = 0; l < MaxLayers; l++) begin
-        step_q[l]   <= step[l];
+        step_q[l]   <= -step[l];
         theta_q[l]  <= times_spacing(step[l], spacing_q);
-        start_q[l]  <= (centre_q == 2'd2) ? -(step[l] <<< 1) : (centre_q == 2'd1) ? -step[l] : '0;
+        start_q[l]  <= (centre_q == 2'd2) ? (step[l] <<< 1) : (centre_q == 2'd1) ? step[l] : '0;
         offset_q[l] <= (LayerCountW'(l) < layers_q) ? to_offset(step[l]) : '0;
       end
     end

@@ -211,7 +211,7 @@ Fallback groups take part like inner ones. At the end of the pass the angle of C
 
 θ_l = G·step_l modulo 2^24 (signed 24 bits, 2^−24 turn per group) is the slope that passes 2 and 3 remove, so that removal and the equalizer's rotation use exactly the same angle.
 
-The slope beat is sent after the CORDIC, one per item: ``step[l]`` = step_l and ``start[l]`` = −c0·step_l modulo 2^24. The equalizer then turns subcarrier k by (k − c0)·step_l, which at the centre k_g of group g is exactly g·θ_l.
+The slope beat is sent after the CORDIC, one per item: ``step[l]`` = −step_l and ``start[l]`` = c0·step_l modulo 2^24. The equalizer then turns subcarrier k by −(k − c0)·step_l, which at the centre k_g of group g is exactly −g·θ_l. Passes 2 and 3 took the slope out of the channel, not out of the data, so the equalized symbol of subcarrier k still carries (k − c0)·step_l, and this turn takes it off.
 
 The record's timing offset is ``offset[l]`` = sat_16(−rnd(step_l, 8)), in units of 2^−16 turn per subcarrier, positive for a late arrival.
 
