@@ -195,7 +195,7 @@ def timing_expected(case_path, observed):
     for cell, seen in observed.items():
         slots, _ = final_ring(cell, seen, rings[cell], [])
         written[cell] = [slots[index] for index in sorted(slots)]
-    outcomes = fixed.outcomes_from_records(case, written)
+    outcomes = fixed.outcomes_from_records(case, written, {cell: 1 << ring["log2"] for cell, ring in rings.items()})
     result = fixed.run_case(case, built, memory, outcomes)
     expected_memory = {}
     for line in result["memory_lines"]:

@@ -623,7 +623,7 @@ def run_case(case, built, memory, outcomes=None):
                 if word in expected_memory:
                     expected_memory[word] = (expected_memory[word][0], 0)
         dropped, lost = set(plan.get("dropped", ())), set(plan.get("lost", ()))
-        numbered = records.number(produced, dropped=dropped, lost=lost)
+        numbered = records.number(produced, dropped=dropped, lost=lost, limit=plan.get("ring_limit"))
         by_cell[cell["cell"]] = numbered
         counts[cell["cell"]] = len(numbered)
         if not plan.get("timing"):
@@ -635,11 +635,13 @@ def run_case(case, built, memory, outcomes=None):
             "apb_end": apb_end, "records": by_cell}
 
 
-def outcomes_from_records(case, observed):
+def outcomes_from_records(case, observed, ring_sizes=None):
     """Outcomes of a run read back from the item and summary records that the block wrote.
 
     observed: {cell: [record words]} in sequence order. An item without a record under an aborted summary was
-    dropped before issue; a descriptor with no record at all was not consumed."""
+    dropped before issue, and a descriptor with no record at all was not consumed, unless the records filled
+    the ring (ring_sizes by cell): then software never read it, and the block dropped every later record
+    while it went on with the work."""
     errors = records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR
     outcomes = {}
     for cell in case["cells"]:
@@ -670,6 +672,10 @@ def outcomes_from_records(case, observed):
                     plan["items"][(number, alloc, slot)] = records.EXPIRED
                 elif status & errors:
                     plan["items"][(number, alloc, slot)] = status & errors
+        size = (ring_sizes or {}).get(cell["cell"])
+        if size is not None and len(observed.get(cell["cell"], [])) >= size:
+            plan["ring_limit"] = size
+            plan["consumed"] = len(cell["descriptors"])
         # a gap before a record with the overflow flag was dropped, any other gap was lost to a write error
         plan["lost"] = set()
         expected_next = 0

@@ -144,16 +144,18 @@ def descriptor_records(desc, index, results, outcomes=None, aborted=False):
     return records
 
 
-def number(records, first_sequence=0, dropped=(), lost=()):
+def number(records, first_sequence=0, dropped=(), lost=(), limit=None):
     """Sequence numbers and overflow flags in production order.
 
     dropped holds the sequence numbers of records dropped for a full ring or queue, which flag the next record
-    written; lost holds those of records whose write was answered with an error, which flag nothing."""
+    written; lost holds those of records whose write was answered with an error, which neither flag anything
+    nor take a pending flag with them. With limit, the ring takes that many records and drops the rest, as it
+    does when software never reads it."""
     kept = []
     overflow = 0
     for offset, record in enumerate(records):
         sequence = (first_sequence + offset) & 0xFFFF
-        if sequence in dropped:
+        if sequence in dropped or (limit is not None and len(kept) >= limit):
             overflow = 1
             continue
         if sequence in lost:
