@@ -428,8 +428,8 @@ module ykp_ul_wr_cell
   assign issue_limit = issue_q - head_q < PtrW'(RecordWrites);
 
   // a ring-full drop waits a cycle behind a queue-full drop, so each drop is one event
-  assign step_skip = issue_has && issue_lost;
-  assign step_drop = issue_has && !issue_lost && ring_full && !produce_drop;
+  assign step_skip = issue_has && issue_lost && issue_limit;
+  assign step_drop = issue_has && !issue_lost && ring_full && issue_limit && !produce_drop;
   assign rec_valid = issue_has && !issue_lost && !ring_full && issue_limit;
   assign rec_addr = rring_base +
       addr_t'({wr_slot_q & ~({RingIdxW{1'b1}} << log2_clamped), RecordShift'(0)});
