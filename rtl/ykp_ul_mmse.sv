@@ -1,6 +1,8 @@
 module ykp_ul_mmse
   import ykp_ul_pkg::*;
-(
+#(
+    parameter int unsigned Engines = 7
+) (
     input logic clk,
     input logic rst_n,
     ykp_ul_item_if.mmse item,
@@ -13,6 +15,7 @@ module ykp_ul_mmse
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned GainFracW = 22;
   localparam int unsigned GainSumW = 34;
+  localparam int unsigned EngineW = $clog2(Engines);
 
   logic live_q;
 
@@ -66,156 +69,209 @@ module ykp_ul_mmse
     end
   end
 
-  // group in work, its weights and the item's gain sums
-  logic core_idle;
-  logic core_done;
-  logic core_start;
-  logic core_flush;
-  logic mean_start;
-  weight_t [MaxLayers-1:0][NumAntennas-1:0] core_weight;
-  logic signed [WeightExpW-1:0] core_exponent;
-  logic [MaxLayers-1:0][GainFracW:0] core_gain;
-  logic [MaxLayers-1:0][GainW-1:0] core_mean;
-
-  logic group_busy_q;
-  logic group_mean_q;
-  cell_t group_cell_q;
-  logic group_first_q;
-  logic group_last_q;
-  logic [LayerCountW-1:0] group_layers_q;
-  logic [MaxLayers-1:0][GainSumW-1:0] sum_q;
-  logic [ScW-1:0] count_q;
-  logic mean_pending_q;
+  // jobs of the engines, handed out and collected in ring order; a mean job follows the last
+  // group of an item and starts only when the collection reaches it, so that the sums are complete
+  logic [Engines-1:0] job_valid_q;
+  logic [Engines-1:0] job_mean_q;
+  logic [Engines-1:0] job_started_q;
+  logic [Engines-1:0] job_done_q;
+  logic [Engines-1:0] job_dropped_q;
+  cell_t [Engines-1:0] job_cell_q;
+  logic [Engines-1:0] job_first_q;
+  logic [Engines-1:0] job_last_q;
+  logic [Engines-1:0][LayerCountW-1:0] job_layers_q;
+  logic [EngineW-1:0] hand_ptr_q;
+  logic [EngineW-1:0] collect_ptr_q;
+  logic mean_owed_q;
   cell_t mean_cell_q;
   logic [LayerCountW-1:0] mean_layers_q;
 
+  logic [Engines-1:0] core_idle;
+  logic [Engines-1:0] core_done;
+  logic [Engines-1:0] core_start;
+  logic [Engines-1:0] core_flush;
+  logic [Engines-1:0] core_mean_start;
+  weight_t [Engines-1:0][MaxLayers-1:0][NumAntennas-1:0] core_weight;
+  logic signed [Engines-1:0][WeightExpW-1:0] core_exponent;
+  logic [Engines-1:0][MaxLayers-1:0][GainFracW:0] core_gain;
+  logic [Engines-1:0][MaxLayers-1:0][GainW-1:0] core_mean;
+  logic [MaxLayers-1:0][GainSumW-1:0] sum_q;
+  logic [ScW-1:0] count_q;
+
   logic chan_drop;
   logic chan_take;
+  logic hand_free;
+  logic hand_mean;
 
+  function automatic logic [EngineW-1:0] next_engine(input logic [EngineW-1:0] index);
+    return (index == EngineW'(Engines - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  assign hand_free = !job_valid_q[hand_ptr_q];
+  assign hand_mean = mean_owed_q && hand_free;
   assign chan_drop = ctl.abort[chan.cell_id];
-  assign chan.ready = rst_n && live_q && (chan_drop || (queue_valid_q[0] && !queue_drop[0] && core_idle &&
-      !group_busy_q && !mean_pending_q && !weight.valid));
+  assign chan.ready = rst_n && live_q && (chan_drop ||
+      (queue_valid_q[0] && !queue_drop[0] && hand_free && !mean_owed_q));
   assign chan_take = chan.valid && chan.ready && !chan_drop;
   assign queue_pop = chan_take && chan.last;
-  assign core_start = chan_take;
-  assign core_flush = group_busy_q && ctl.abort[group_cell_q];
-  assign mean_start = mean_pending_q && core_idle && !group_busy_q && !gain.valid &&
-      !ctl.abort[mean_cell_q];
 
-  ykp_ul_mmse_core #(
-      .GainFracW(GainFracW),
-      .GainSumW (GainSumW)
-  ) u_core (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(core_flush),
-      .start(core_start),
-      .chan(chan.chan),
-      .sigma(chan.sigma),
-      .scale(chan.scale),
-      .layers(queue_layers_q[0]),
-      .idle(core_idle),
-      .done(core_done),
-      .weight(core_weight),
-      .exponent(core_exponent),
-      .gain(core_gain),
-      .mean_start(mean_start),
-      .mean_sum(sum_q),
-      .mean_count(count_q),
-      .mean(core_mean)
-  );
-
-  // weights out
+  // collection
+  logic collect_valid;
+  logic collect_mean;
+  logic collect_ready;
+  logic collect_group;
+  logic collect_gain;
+  logic collect_skip;
   logic weight_valid_q;
   logic gain_valid_q;
 
+  assign collect_valid = job_valid_q[collect_ptr_q];
+  assign collect_mean = job_mean_q[collect_ptr_q];
+  assign collect_ready = job_done_q[collect_ptr_q] || core_done[collect_ptr_q];
+  assign collect_skip = collect_valid && job_dropped_q[collect_ptr_q] &&
+      (!job_started_q[collect_ptr_q] || core_idle[collect_ptr_q]);
+  assign collect_group = collect_valid && !job_dropped_q[collect_ptr_q] && !collect_mean &&
+      collect_ready && (!weight_valid_q || weight.ready);
+  assign collect_gain = collect_valid && !job_dropped_q[collect_ptr_q] && collect_mean &&
+      collect_ready && (!gain_valid_q || gain.ready);
+
+  for (genvar n = 0; n < Engines; n++) begin : g_engine
+    assign core_start[n] = chan_take && hand_ptr_q == EngineW'(n);
+    assign core_mean_start[n] = collect_valid && collect_mean && collect_ptr_q == EngineW'(n) &&
+        !job_started_q[n] && !job_dropped_q[n];
+    assign core_flush[n] = job_valid_q[n] && job_started_q[n] && ctl.abort[job_cell_q[n]];
+
+    ykp_ul_mmse_core #(
+        .GainFracW(GainFracW),
+        .GainSumW (GainSumW)
+    ) u_core (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(core_flush[n]),
+        .start(core_start[n]),
+        .chan(chan.chan),
+        .sigma(chan.sigma),
+        .scale(chan.scale),
+        .layers(queue_layers_q[0]),
+        .idle(core_idle[n]),
+        .done(core_done[n]),
+        .weight(core_weight[n]),
+        .exponent(core_exponent[n]),
+        .gain(core_gain[n]),
+        .mean_start(core_mean_start[n]),
+        .mean_sum(sum_q),
+        .mean_count(count_q),
+        .mean(core_mean[n])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid_q <= '0;
+      job_started_q <= '0;
+      job_done_q <= '0;
+      job_dropped_q <= '0;
+      hand_ptr_q <= '0;
+      collect_ptr_q <= '0;
+      mean_owed_q <= 1'b0;
+    end else begin
+      // hand out a group, or the mean job that follows an item's last group
+      if (chan_take) begin
+        job_valid_q[hand_ptr_q] <= 1'b1;
+        job_mean_q[hand_ptr_q] <= 1'b0;
+        job_started_q[hand_ptr_q] <= 1'b1;
+        job_done_q[hand_ptr_q] <= 1'b0;
+        job_dropped_q[hand_ptr_q] <= 1'b0;
+        job_cell_q[hand_ptr_q] <= chan.cell_id;
+        job_first_q[hand_ptr_q] <= chan.first;
+        job_last_q[hand_ptr_q] <= chan.last;
+        job_layers_q[hand_ptr_q] <= queue_layers_q[0];
+        hand_ptr_q <= next_engine(hand_ptr_q);
+        if (chan.last) begin
+          mean_owed_q   <= 1'b1;
+          mean_cell_q   <= chan.cell_id;
+          mean_layers_q <= queue_layers_q[0];
+        end
+      end else if (hand_mean) begin
+        job_valid_q[hand_ptr_q] <= 1'b1;
+        job_mean_q[hand_ptr_q] <= 1'b1;
+        job_started_q[hand_ptr_q] <= 1'b0;
+        job_done_q[hand_ptr_q] <= 1'b0;
+        job_dropped_q[hand_ptr_q] <= ctl.abort[mean_cell_q];
+        job_cell_q[hand_ptr_q] <= mean_cell_q;
+        job_layers_q[hand_ptr_q] <= mean_layers_q;
+        hand_ptr_q <= next_engine(hand_ptr_q);
+        mean_owed_q <= 1'b0;
+      end
+
+      for (int n = 0; n < Engines; n++) begin
+        if (core_done[n]) job_done_q[n] <= 1'b1;
+        if (core_mean_start[n]) job_started_q[n] <= 1'b1;
+        if (job_valid_q[n] && ctl.abort[job_cell_q[n]]) job_dropped_q[n] <= 1'b1;
+      end
+
+      // collect in ring order
+      if (collect_group || collect_gain || collect_skip) begin
+        job_valid_q[collect_ptr_q] <= 1'b0;
+        collect_ptr_q <= next_engine(collect_ptr_q);
+      end
+    end
+  end
+
+  // weights, gain sums and the mean gain out
   assign weight.valid = rst_n && weight_valid_q;
   assign gain.valid   = rst_n && gain_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_busy_q <= 1'b0;
-      group_mean_q <= 1'b0;
-      mean_pending_q <= 1'b0;
       weight_valid_q <= 1'b0;
       gain_valid_q <= 1'b0;
       count_q <= '0;
       sum_q <= '0;
     end else begin
-      if (chan_take) begin
-        group_busy_q   <= 1'b1;
-        group_cell_q   <= chan.cell_id;
-        group_first_q  <= chan.first;
-        group_last_q   <= chan.last;
-        group_layers_q <= queue_layers_q[0];
-        if (chan.first) begin
-          count_q <= '0;
-          sum_q   <= '0;
-        end
-      end
-
-      // a finished group adds its gains to the item's sums
-      if (core_done && group_busy_q && !group_mean_q) begin
-        group_busy_q <= 1'b0;
+      if (collect_group) begin
         weight_valid_q <= 1'b1;
-        weight.weight <= core_weight;
-        weight.exponent <= core_exponent;
-        weight.first <= group_first_q;
-        weight.last <= group_last_q;
-        weight.cell_id <= group_cell_q;
-        count_q <= count_q + 1'b1;
+        weight.weight <= core_weight[collect_ptr_q];
+        weight.exponent <= core_exponent[collect_ptr_q];
+        weight.first <= job_first_q[collect_ptr_q];
+        weight.last <= job_last_q[collect_ptr_q];
+        weight.cell_id <= job_cell_q[collect_ptr_q];
+        count_q <= job_first_q[collect_ptr_q] ? ScW'(1) : count_q + 1'b1;
         for (int l = 0; l < MaxLayers; l++) begin
-          if (l < int'(group_layers_q)) sum_q[l] <= sum_q[l] + GainSumW'(core_gain[l]);
-        end
-        if (group_last_q) begin
-          mean_pending_q <= 1'b1;
-          mean_cell_q <= group_cell_q;
-          mean_layers_q <= group_layers_q;
+          if (l >= int'(job_layers_q[collect_ptr_q])) sum_q[l] <= '0;
+          else if (job_first_q[collect_ptr_q]) sum_q[l] <= GainSumW'(core_gain[collect_ptr_q][l]);
+          else sum_q[l] <= sum_q[l] + GainSumW'(core_gain[collect_ptr_q][l]);
         end
       end else if (weight.valid && weight.ready) begin
         weight_valid_q <= 1'b0;
       end
-
-      // mean gain of the item once its last group is done
-      if (mean_start) begin
-        group_busy_q <= 1'b1;
-        group_mean_q <= 1'b1;
-      end
-      if (core_done && group_mean_q) begin
-        group_busy_q   <= 1'b0;
-        group_mean_q   <= 1'b0;
-        mean_pending_q <= 1'b0;
-        gain_valid_q   <= 1'b1;
-        gain.cell_id   <= mean_cell_q;
+      if (collect_gain) begin
+        gain_valid_q <= 1'b1;
+        gain.cell_id <= job_cell_q[collect_ptr_q];
         for (int l = 0; l < MaxLayers; l++) begin
-          gain.gain[l] <= (l < int'(mean_layers_q)) ? core_mean[l] : '0;
+          gain.gain[l] <= (l < int'(job_layers_q[collect_ptr_q])) ? core_mean[collect_ptr_q][l] : '0;
         end
       end else if (gain.valid && gain.ready) begin
         gain_valid_q <= 1'b0;
       end
 
-      // abort of a cell drops its group, weights, sums and mean
-      if (core_flush) begin
-        group_busy_q <= 1'b0;
-        group_mean_q <= 1'b0;
-      end
-      if (weight_valid_q && ctl.abort[weight.cell_id] && !(weight.valid && weight.ready)) begin
-        weight_valid_q <= 1'b0;
-      end
-      if (gain_valid_q && ctl.abort[gain.cell_id]) gain_valid_q <= 1'b0;
-      if (mean_pending_q && ctl.abort[mean_cell_q]) mean_pending_q <= 1'b0;
+      // abort of a cell drops its outputs and a mean still owed
+      if (weight_valid_q && ctl.abort[weight.cell_id] && !weight.ready) weight_valid_q <= 1'b0;
+      if (gain_valid_q && ctl.abort[gain.cell_id] && !gain.ready) gain_valid_q <= 1'b0;
     end
   end
 
   // work held per cell
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
-      ctl.mmse_busy[c] = (group_busy_q && group_cell_q == cell_t'(c)) ||
-          (weight_valid_q && weight.cell_id == cell_t'(c)) ||
+      ctl.mmse_busy[c] = (weight_valid_q && weight.cell_id == cell_t'(c)) ||
           (gain_valid_q && gain.cell_id == cell_t'(c)) ||
-          (mean_pending_q && mean_cell_q == cell_t'(c));
+          (mean_owed_q && mean_cell_q == cell_t'(c));
       for (int e = 0; e < QueueDepth; e++) begin
         if (queue_valid_q[e] && queue_cell_q[e] == cell_t'(c)) ctl.mmse_busy[c] = 1'b1;
+      end
+      for (int n = 0; n < Engines; n++) begin
+        if (job_valid_q[n] && job_cell_q[n] == cell_t'(c)) ctl.mmse_busy[c] = 1'b1;
       end
     end
   end

@@ -188,4 +188,4 @@ The budget is stated against the exact MMSE solution of the same chan, σ and sc
    * - gain
      - half an LSB of Q22 per group and half an LSB of the 16-bit mean
 
-For a condition number of A up to 100, the residual ‖A·W_true - H_true^H‖ / ‖H_true^H‖ (Frobenius norms) must be below -65 dB and every g_l within 5·10^-4 of 1 - σ·[A^-1]_ll. Up to 10^4 the residual must be below -45 dB and g_l within 2·10^-2. Beyond that the result is finite but not bounded by this budget.
+For a condition number of A up to 100, the residual ‖A·W_true - H_true^H‖ / ‖H_true^H‖ (Frobenius norms) must be below -65 dB and every g_l within 5·10^-4 of 1 - σ·[A^-1]_ll. Up to 10^4 the residual must be below -45 dB and g_l within 2·10^-2. Beyond that the result is finite but not bounded by this budget. A group whose exponent E is clamped to -32 or 31 is outside the budget as well, which happens only for a true channel far above the input range.

@@ -11,7 +11,9 @@ module ykp_ul_mmse_chk
 );
 
   localparam int unsigned LatencyLimit = 200;
-  localparam int unsigned WaitCountW = 9;
+  localparam int unsigned Slots = 16;
+  localparam int unsigned SlotW = 4;
+  localparam int unsigned StampW = 32;
 
   logic chan_take;
   logic weight_move;
@@ -21,33 +23,43 @@ module ykp_ul_mmse_chk
   assign weight_move = weight.valid && weight.ready;
   assign any_abort   = ctl.abort != '0;
 
-  // groups taken and not yet presented, and the cycles the oldest has waited
-  logic [1:0] pending_q;
-  logic [WaitCountW-1:0] wait_q;
+  // accept times of the groups not yet presented, oldest first
+  logic [StampW-1:0] now_q;
+  logic [StampW-1:0] stamp_q[Slots];
+  logic [SlotW-1:0] stamp_head_q;
+  logic [SlotW-1:0] stamp_tail_q;
+  logic [SlotW:0] pending_q;
   logic weight_seen_q;
   logic in_item_q;
-  logic [1:0] items_done_q;
+  logic [3:0] items_done_q;
+  logic [StampW-1:0] waited;
+
+  assign waited = now_q - stamp_q[stamp_head_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) now_q <= '0;
+    else now_q <= now_q + 1'b1;
+    if (chan_take) stamp_q[stamp_tail_q] <= now_q;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || any_abort) begin
+      stamp_head_q <= '0;
+      stamp_tail_q <= '0;
       pending_q <= '0;
-      wait_q <= '0;
       weight_seen_q <= 1'b0;
       in_item_q <= 1'b0;
       items_done_q <= '0;
     end else begin
-      pending_q <= pending_q + 2'(chan_take) - 2'(weight_move);
-      if (weight.valid && !weight_seen_q) begin
-        weight_seen_q <= 1'b1;
-        wait_q <= '0;
-      end else if (pending_q != '0 && !weight_seen_q) begin
-        wait_q <= wait_q + 1'b1;
-      end
+      pending_q <= pending_q + (SlotW + 1)'(chan_take) - (SlotW + 1)'(weight_move);
+      if (chan_take) stamp_tail_q <= stamp_tail_q + 1'b1;
+      if (weight.valid) weight_seen_q <= 1'b1;
       if (weight_move) begin
+        stamp_head_q <= stamp_head_q + 1'b1;
         weight_seen_q <= 1'b0;
         in_item_q <= !weight.last;
       end
-      items_done_q <= items_done_q + 2'(weight_move && weight.last) - 2'(gain.valid && gain.ready);
+      items_done_q <= items_done_q + 4'(weight_move && weight.last) - 4'(gain.valid && gain.ready);
     end
   end
 
@@ -86,9 +98,12 @@ module ykp_ul_mmse_chk
 
   // one weight beat per group, in item order, within the latency bound
   a_no_weight_without_group :
-  assert property (disable iff (!rst_n || any_abort) weight_move |-> pending_q != '0 || chan_take);
+  assert property (disable iff (!rst_n || any_abort) weight_move |-> pending_q != '0);
   a_latency :
-  assert property (disable iff (!rst_n || any_abort) wait_q <= WaitCountW'(LatencyLimit));
+  assert property (disable iff (!rst_n || any_abort)
+      pending_q != '0 && !weight_seen_q && !weight.valid |-> waited < StampW'(LatencyLimit));
+  a_pending_bound :
+  assert property (disable iff (!rst_n || any_abort) pending_q < (SlotW + 1)'(Slots));
   a_weight_first :
   assert property (disable iff (!rst_n || any_abort) weight_move |-> weight.first == !in_item_q);
   a_gain_after_last :

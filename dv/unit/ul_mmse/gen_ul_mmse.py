@@ -19,9 +19,8 @@ import mmse_fixed as fixed  # noqa: E402
 KINDS = ("random", "correlated", "unequal", "weak", "strong", "zero_layer", "rank_one")
 
 
-def channel(rng, layers, kind):
+def channel(rng, layers, kind, amplitude):
     h = (rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4))) / np.sqrt(2)
-    amplitude = float(rng.choice([300.0, 3000.0, 12000.0]))
     if kind == "correlated" and layers > 1:
         rho = float(rng.choice([0.9, 0.99, 0.999]))
         h[:, 1:layers] = rho * h[:, :1] + np.sqrt(1 - rho ** 2) * h[:, 1:layers]
@@ -48,8 +47,8 @@ def float_check(chan, sigma, scale, layers, weight, exponent, gain):
     w = np.array([[weight[l][k][0] + 1j * weight[l][k][1] for k in range(4)] for l in range(layers)]) * 2.0 ** exponent
     cond = np.linalg.cond(a)
     hh = h.conj().T
-    if np.linalg.norm(hh) == 0:
-        return cond, -300.0, 0.0
+    if np.linalg.norm(hh) == 0 or not np.isfinite(cond) or cond > 1e15:
+        return np.inf, -300.0, 0.0
     residual = np.linalg.norm(a @ w - hh) / np.linalg.norm(hh)
     g_float = 1 - s * np.real(np.diag(np.linalg.inv(a)))
     gain_error = float(np.max(np.abs(np.array(gain[:layers]) / 2 ** 22 - g_float)))
@@ -72,17 +71,24 @@ def main(argv=None):
 
     items = []
     over_budget = []
+    clamped = 0
     worst = {}
     for index in range(args.items):
         layers = 1 + index % 4
-        groups = int(rng.choice([2, 3, 8, 24, 50]))
+        # the first item of each layer count is long enough to measure the group rate
+        groups = 100 if index < 4 else int(rng.choice([2, 3, 8, 24, 50]))
         scale = int(rng.integers(-6, 7))
         snr = float(rng.choice([-5.0, 0.0, 10.0, 20.0, 30.0, 40.0]))
         kind = KINDS[int(rng.integers(0, len(KINDS)))]
+        amplitude = float(rng.choice([300.0, 3000.0, 12000.0]))
+        # the true channel stays within the input range, as the estimator's scale keeps it
+        top = 22000.0 if kind == "strong" else (20.0 if kind == "weak" else amplitude)
+        scale = min(scale, int(np.floor(np.log2(32768.0 / top))))
+        scale = max(scale, -int(np.floor(np.log2(top))))
         entry = dict(cell=int(rng.integers(0, 2)), layers=layers, scale=scale, groups=[])
         sigma = None
         for _ in range(groups):
-            hi, hq = channel(rng, layers, kind)
+            hi, hq = channel(rng, layers, kind, amplitude)
             if sigma is None:
                 power = np.mean(hi[:, :layers] ** 2 + hq[:, :layers] ** 2) + 1.0
                 sigma = int(min((1 << 24) - 1, max(0, round(power * 10 ** (-snr / 10)))))
@@ -96,7 +102,10 @@ def main(argv=None):
             key = (layers, band)
             old = worst.get(key, (0, -300.0, 0.0))
             worst[key] = (old[0] + 1, max(old[1], residual), max(old[2], gain_error))
-            if limit and (residual > limit[0] or gain_error > limit[1]) and sigma > 0:
+            # a clamped exponent is outside the budget (a channel far above the input range)
+            if exponent in (-32, 31):
+                clamped += 1
+            elif limit and (residual > limit[0] or gain_error > limit[1]) and sigma > 0:
                 over_budget.append((index, layers, kind, cond, residual, gain_error))
             entry["groups"].append((chan, weight, exponent, gain))
         entry["sigma"] = sigma
@@ -138,7 +147,8 @@ def main(argv=None):
         print(f"over budget: item {index}, {layers} layers, {kind}, condition {cond:.3g}, "
               f"residual {residual:.1f} dB, gain error {gain_error:.2e}")
     groups = sum(len(it["groups"]) for it in items)
-    print(f"{len(items)} items, {groups} groups, {len(over_budget)} over the error budget")
+    print(f"{len(items)} items, {groups} groups, {len(over_budget)} over the error budget, "
+          f"{clamped} with a clamped exponent and not held to it")
     return 1 if over_budget else 0
 
 

@@ -6,6 +6,7 @@ module ykp_ul_mmse_tb;
   localparam int unsigned MaxGroups = 16384;
   localparam int unsigned TimeoutCycles = 4000000;
   localparam int unsigned Passes = 2;
+  localparam int unsigned RateGroups = 100;
 
   logic clk;
   logic rst_n;
@@ -60,8 +61,15 @@ module ykp_ul_mmse_tb;
     if (code != 1 || item_count > MaxItems) $fatal(1, "bad item count");
     group_total = 0;
     for (int i = 0; i < item_count; i++) begin
-      code = $fscanf(fd, "%d %d %d %d %d", item_cell[i], item_layers[i], item_groups[i],
-                     item_sigma[i], item_scale[i]);
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d",
+          item_cell[i],
+          item_layers[i],
+          item_groups[i],
+          item_sigma[i],
+          item_scale[i]
+      );
       if (code != 5) $fatal(1, "bad item line %0d", i);
       group_total += item_groups[i];
     end
@@ -93,6 +101,7 @@ module ykp_ul_mmse_tb;
   int unsigned latency_count[5];
   bit weight_waiting;
   int unsigned current_layers;
+  bit long_item;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -101,7 +110,7 @@ module ykp_ul_mmse_tb;
 
   always @(posedge clk) begin
     if (rst_n && chan_bus.valid && chan_bus.ready) begin
-      if (pass == 0 && last_layers == current_layers && !chan_bus.first) begin
+      if (pass == 0 && last_layers == current_layers && !chan_bus.first && long_item) begin
         int unsigned interval;
         interval = int'(cycle - last_accept);
         interval_sum[current_layers] += interval;
@@ -193,7 +202,7 @@ module ykp_ul_mmse_tb;
       entry.cell_id = cell_t'(item_cell[i]);
       entry.layers = LayerCountW'(item_layers[i]);
       item_bus.valid <= 1'b1;
-      item_bus.item <= entry;
+      item_bus.item  <= entry;
       handshake_item();
     end
     item_bus.valid <= 1'b0;
@@ -216,6 +225,7 @@ module ykp_ul_mmse_tb;
         chan_bus.last <= g == item_groups[i] - 1;
         chan_bus.cell_id <= cell_t'(item_cell[i]);
         current_layers <= item_layers[i];
+        long_item <= item_groups[i] >= RateGroups;
         handshake_chan();
         index++;
       end
@@ -268,13 +278,15 @@ module ykp_ul_mmse_tb;
 
     for (int l = 1; l <= 4; l++) begin
       if (interval_count[l] != 0) begin
-        $display("ul_mmse: %0d layers: %0d cycles per group on average, %0d at most; latency %0d on average, %0d at most",
-                 l, interval_sum[l] / interval_count[l], interval_max[l],
-                 latency_sum[l] / latency_count[l], latency_max[l]);
+        $display(
+            "ul_mmse: %0d layers: %0d cycles per group on average in items of %0d groups, %0d at most; latency %0d on average, %0d at most",
+            l, interval_sum[l] / interval_count[l], RateGroups, interval_max[l],
+            latency_sum[l] / latency_count[l], latency_max[l]);
       end
     end
-    $display("ul_mmse: %0d passes of %0d items, %0d weight beats and %0d gain beats checked, %0d errors",
-             Passes, item_count, weights_seen, gains_seen, errors);
+    $display(
+        "ul_mmse: %0d passes of %0d items, %0d weight beats and %0d gain beats checked, %0d errors",
+        Passes, item_count, weights_seen, gains_seen, errors);
     $display("%0d passed, %0d failed", errors == 0 ? Passes * item_count : 0, errors == 0 ? 0 : 1);
     if (errors != 0) $fatal(1, "ul_mmse test failed");
     $finish;
