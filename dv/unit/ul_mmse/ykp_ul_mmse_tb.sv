@@ -5,7 +5,8 @@ module ykp_ul_mmse_tb;
   localparam int unsigned MaxItems = 256;
   localparam int unsigned MaxGroups = 16384;
   localparam int unsigned TimeoutCycles = 4000000;
-  localparam int unsigned Passes = 2;
+  localparam int unsigned Passes = 4;
+  localparam int unsigned AbortLimit = 64;
   localparam int unsigned RateGroups = 100;
 
   logic clk;
@@ -127,6 +128,14 @@ module ykp_ul_mmse_tb;
   // weights and gains in order, bit for bit
   int unsigned weight_index;
   int unsigned gain_index;
+  int unsigned cell_groups[NumCells][$];
+  int unsigned cell_items[NumCells][$];
+  int unsigned cell_weight_index[NumCells];
+  int unsigned cell_gain_index[NumCells];
+  bit checking;
+  bit in_order;
+  bit skip_cell0;
+  bit stop_drivers;
 
   always @(posedge clk) begin
     weight_bus.ready <= ($urandom % 100) < ready_percent;
@@ -145,11 +154,20 @@ module ykp_ul_mmse_tb;
         if (latency > latency_max[layers]) latency_max[layers] = latency;
       end
     end
-    if (rst_n && weight_bus.valid && weight_bus.ready) begin
+    if (rst_n && checking && weight_bus.valid && weight_bus.ready) begin
       logic [517:0] observed;
+      int unsigned c;
       weight_waiting = 1'b0;
       observed = {weight_bus.exponent, weight_bus.weight};
-      if (observed !== want_weights[weight_index]) begin
+      c = weight_bus.cell_id;
+      if (cell_weight_index[c] >= cell_groups[c].size() ||
+          observed !== want_weights[cell_groups[c][cell_weight_index[c]]]) begin
+        errors++;
+        if (printed++ < 10)
+          $error("pass %0d: weights %h of cell %0d out of place", pass, observed, c);
+      end
+      cell_weight_index[c]++;
+      if (in_order && observed !== want_weights[weight_index]) begin
         errors++;
         if (printed++ < 10) begin
           $error("pass %0d group %0d: weights %h, expected %h", pass, weight_index, observed,
@@ -159,8 +177,17 @@ module ykp_ul_mmse_tb;
       weight_index++;
       weights_seen++;
     end
-    if (rst_n && gain_bus.valid && gain_bus.ready) begin
-      if (gain_bus.gain !== want_gains[gain_index]) begin
+    if (rst_n && checking && gain_bus.valid && gain_bus.ready) begin
+      int unsigned c;
+      c = gain_bus.cell_id;
+      if (cell_gain_index[c] >= cell_items[c].size() ||
+          gain_bus.gain !== want_gains[cell_items[c][cell_gain_index[c]]]) begin
+        errors++;
+        if (printed++ < 10)
+          $error("pass %0d: gains %h of cell %0d out of place", pass, gain_bus.gain, c);
+      end
+      cell_gain_index[c]++;
+      if (in_order && gain_bus.gain !== want_gains[gain_index]) begin
         errors++;
         if (printed++ < 10) begin
           $error("pass %0d item %0d: gains %h, expected %h", pass, gain_index, gain_bus.gain,
@@ -182,18 +209,20 @@ module ykp_ul_mmse_tb;
 
   // the transfer happens at the edge after a cycle in which ready was high
   task automatic handshake_item();
-    do @(negedge clk); while (!item_bus.fire);
+    do @(negedge clk); while (!item_bus.fire && !stop_drivers);
     @(posedge clk);
   endtask
 
   task automatic handshake_chan();
-    do @(negedge clk); while (!chan_bus.ready);
+    do @(negedge clk); while (!chan_bus.ready && !stop_drivers);
     @(posedge clk);
   endtask
 
   task automatic drive_items();
     for (int i = 0; i < item_count; i++) begin
       item_t entry;
+      if (stop_drivers) break;
+      if (skip_cell0 && item_cell[i] == 0) continue;
       while (idle()) begin
         item_bus.valid <= 1'b0;
         @(posedge clk);
@@ -213,6 +242,11 @@ module ykp_ul_mmse_tb;
     index = 0;
     for (int i = 0; i < item_count; i++) begin
       for (int g = 0; g < item_groups[i]; g++) begin
+        if (stop_drivers) break;
+        if (skip_cell0 && item_cell[i] == 0) begin
+          index++;
+          continue;
+        end
         while (idle()) begin
           chan_bus.valid <= 1'b0;
           @(posedge clk);
@@ -258,21 +292,82 @@ module ykp_ul_mmse_tb;
     rst_n <= 1'b1;
     wait_cycles(2);
 
-    // pass 0 streams without gaps for the measurements, pass 1 with gaps and backpressure
+    // per-cell order of groups and items
+    begin
+      int unsigned index;
+      index = 0;
+      for (int i = 0; i < item_count; i++) begin
+        cell_items[item_cell[i]].push_back(i);
+        for (int g = 0; g < item_groups[i]; g++) cell_groups[item_cell[i]].push_back(index++);
+      end
+    end
+
+    // pass 0 streams without gaps for the measurements, pass 1 with gaps and backpressure,
+    // pass 2 is cut by a reset in mid-traffic and pass 3 aborts cell 0 in mid-traffic
     for (pass = 0; pass < Passes; pass++) begin
       weight_index = 0;
-      gain_index = 0;
+      gain_index   = 0;
+      for (int c = 0; c < NumCells; c++) begin
+        cell_weight_index[c] = 0;
+        cell_gain_index[c]   = 0;
+      end
       ready_percent = pass == 0 ? 100 : 60;
       gap_percent = pass == 0 ? 0 : 30;
+      checking = pass != 2;
+      in_order = pass < 2;
+      skip_cell0 = 1'b0;
+      stop_drivers = 1'b0;
       fork
         drive_items();
         drive_chan();
+        if (pass == 2) begin
+          wait_cycles(200 + $urandom % 1500);
+          stop_drivers = 1'b1;
+          rst_n <= 1'b0;
+          wait_cycles(3);
+          item_bus.valid <= 1'b0;
+          chan_bus.valid <= 1'b0;
+          accept_cycle.delete();
+          accept_layers.delete();
+          weight_waiting = 1'b0;
+          rst_n <= 1'b1;
+        end
+        if (pass == 3) begin
+          int unsigned held;
+          wait_cycles(300 + $urandom % 1500);
+          skip_cell0 = 1'b1;
+          ctl_bus.abort <= 2'b01;
+          held = 0;
+          do begin
+            @(posedge clk);
+            held++;
+          end while (u_dut.ctl.mmse_busy[0] && held < 10 * AbortLimit);
+          // a beat or item of cell 0 still offered by the drivers is taken while the abort holds,
+          // as the estimator and the scheduler would have dropped it themselves
+          while ((chan_bus.valid && chan_bus.cell_id == 0) || (item_bus.valid && item_bus.item.cell_id == 0))
+          @(posedge clk);
+          if (held > AbortLimit) begin
+            errors++;
+            $error("busy of the aborted cell held %0d cycles", held);
+          end
+          ctl_bus.abort <= 2'b00;
+        end
       join
-      while (weight_index < group_total || gain_index < item_count) @(posedge clk);
-      wait_cycles(20);
+      if (pass != 2) begin
+        while (cell_weight_index[1] < cell_groups[1].size() ||
+               cell_gain_index[1] < cell_items[1].size() ||
+               (pass != 3 && (cell_weight_index[0] < cell_groups[0].size() ||
+                              cell_gain_index[0] < cell_items[0].size())))
+        @(posedge clk);
+      end
+      wait_cycles(400);
       if (u_dut.ctl.mmse_busy != '0) begin
         errors++;
-        $error("busy flags %b after the last item", u_dut.ctl.mmse_busy);
+        $error("busy flags %b after pass %0d", u_dut.ctl.mmse_busy, pass);
+      end
+      if (pass == 3) begin
+        $display("ul_mmse: abort of cell 0 after %0d of its %0d groups, cell 1 complete",
+                 cell_weight_index[0], cell_groups[0].size());
       end
     end
 
