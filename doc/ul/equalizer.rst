@@ -98,6 +98,15 @@ The weight buffer holds the weights and exponents of three chunks of groups (at 
 
 The output buffer holds four data symbols of a chunk for all four layers (one data symbol is 48 outputs per layer). A data beat that starts a data symbol is taken only if a symbol place is free, and the place is freed when the last beat of its last burst has been read out for ``out``. With four places the equalizer takes one data beat every clock while ``out`` is ready, because a symbol takes 48 clocks to fill and at most 48 clocks to send.
 
+Implementation
+~~~~~~~~~~~~~~
+
+A data beat is taken in cycle t when its chunk's weights are complete, the item's slope is there and, for the first beat of a data symbol, an output place is free. In the same cycle the weight buffer is read at the chunk's place and the subcarrier's group (two cycles), and the phase of every layer is formed and rounded to its table index. Each layer has its own datapath (``ykp_ul_eq_layer``): 16 multipliers of 16 × 16 bits and the antenna sum, the exponent shift, four multipliers of 18 × 16 bits for the rotation and the output rounding, seven cycles in all. The outputs of the four layers reach the packing registers in cycle t + 9. Four subcarriers of a layer form a beat, which is written to the symbol store, layer 0 at once and layers 1 to 3 in the next three cycles. A symbol place whose last beat is written is read out burst by burst into an output FIFO of four beats.
+
+The weight buffer is one two-port RAM of 256 words of 518 bits (three places of 64 groups, 512 bits of weights and 6 of exponent). The symbol store is one two-port RAM of 256 words of 128 bits (four places of four layers and 16 beats). Each layer has its own table of 1,024 entries of 30 bits (the sine and cosine pair of the table above), so 80 multipliers and four tables serve the four layers.
+
+The unit testbench (``dv/unit/ul_eq``, the Makefile's unit rule ``unit_ul_eq``) compares every output beat bit for bit with a NumPy model of this section, for 12 random items per seed (1 to 100 resource blocks, 1 to 4 layers, every G, both slots and CP types, shortened items, random slopes and exponents, one item with no slope) with random gaps on every input and backpressure on ``out``. Without gaps and backpressure it took a data beat in every cycle except 46 of 14,506 (seed 1), which waited for weights or a slope at the start of an item. Abort and reset are not exercised by this bench.
+
 Abort
 ~~~~~
 

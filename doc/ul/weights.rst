@@ -159,10 +159,51 @@ Interfaces and order
 
 The unit accepts one group of an L-layer item every 6·L cycles (24 cycles at four layers) and presents the weight beat of a group at most 200 cycles after its chan beat was accepted, when ``weight.ready`` stays high. A group whose weight beat is held back by ``weight.ready`` low holds back the groups behind it and, once the internal queue is full, ``chan.ready``.
 
+Implementation
+~~~~~~~~~~~~~~
+
+Seven group engines (``ykp_ul_mmse_core``) do the work. An engine takes one group at a time and runs the steps above in order, with four complex multipliers of 24 × 24 bits (three pipeline stages) that serve the four antennas or the terms of a sum in parallel. Independent operations of a step issue in consecutive cycles, and a step that needs a result waits for it. An engine takes 38, 76, 118 and 164 cycles for a group of 1, 2, 3 and 4 layers, which is also the group's latency when nothing waits ahead of it.
+
+Groups are handed to the engines in ring order and their weight beats are collected in the same order, so the output keeps the order of ``chan``. After the last group of an item, the next engine in the ring receives the item's mean-gain job. It starts only when the collection reaches it, so that the sums hold every group of the item, and it uses the same reciprocal steps as the factorization. An engine is free again once its result has been collected. ``chan.ready`` is high while the next engine in the ring is free and no mean job is owed.
+
+The unit testbench (``dv/unit/ul_mmse``, the Makefile's unit rule ``unit_ul_mmse``, seed 1) measured these figures with no gaps at the input and no backpressure at the output:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - layers
+     - cycles per group, mean over an item of 100 groups
+     - largest gap between two groups
+     - latency, largest
+   * - 1
+     - 5
+     - 31
+     - 171
+   * - 2
+     - 10
+     - 31
+     - 114
+   * - 3
+     - 16
+     - 31
+     - 117
+   * - 4
+     - 23
+     - 47
+     - 163
+
+The rate is met as a mean. Single groups can wait up to 47 cycles, when the collection waits for a slower group or for a mean job ahead of them, and a group of a short item that follows a 4-layer item can wait for that item's groups (171 cycles at 1 layer).
+
 Abort
 ~~~~~
 
 While ``ctl.abort[c]`` is high, the unit drops the queued items of cell c, takes and discards chan beats of cell c, drops the groups of cell c in its pipeline before they reach ``weight`` and gives no gain beat for an item of cell c that had not completed. ``ctl.mmse_busy[c]`` is high while the unit holds an item, a group or a partial gain sum of cell c.
+
+Resources
+~~~~~~~~~
+
+The seven engines hold 112 multipliers of 24 × 24 bits. Each engine keeps its group's state in flops (the chan values, A, A', h', N, L, D, the reciprocals, B, C or V, accumulators and the rounded weights), about 6,800 bits by count of the declared registers. The seed table is a constant table of 64 entries. The unit uses no RAM.
 
 Error budget
 ~~~~~~~~~~~~
