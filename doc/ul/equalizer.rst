@@ -105,7 +105,7 @@ A data beat is taken in cycle t when its chunk's weights are complete, the item'
 
 The weight buffer is one two-port RAM of 256 words of 518 bits (three places of 64 groups, 512 bits of weights and 6 of exponent). The symbol store is one two-port RAM of 256 words of 128 bits (four places of four layers and 16 beats). Each layer has its own table of 1,024 entries of 30 bits (the sine and cosine pair of the table above), so 80 multipliers and four tables serve the four layers.
 
-The unit testbench (``dv/unit/ul_eq``, the Makefile's unit rule ``unit_ul_eq``) compares every output beat bit for bit with a NumPy model of this section, for 12 random items per seed (1 to 100 resource blocks, 1 to 4 layers, every G, both slots and CP types, shortened items, random slopes and exponents, one item with no slope) with random gaps on every input and backpressure on ``out``. Without gaps and backpressure it took a data beat in every cycle except 46 of 14,506 (seed 1), which waited for weights or a slope at the start of an item. Abort and reset are not exercised by this bench.
+The unit testbench (``dv/unit/ul_eq``, the Makefile's unit rule ``unit_ul_eq``) compares every output beat bit for bit with a NumPy model of this section, for 12 random items per seed (1 to 100 resource blocks, 1 to 4 layers, every G, both slots and CP types, shortened items, random slopes and exponents, one item with no slope) with random gaps on every input and backpressure on ``out``. Without gaps and backpressure it took a data beat in every cycle except 46 of 14,506 (seed 1), which waited for weights or a slope at the start of an item. The bench also cuts a pass by a reset in mid-traffic and aborts one cell in mid-traffic, in which the other cell's outputs must stay exact.
 
 Abort
 ~~~~~

@@ -6,6 +6,8 @@ module ykp_ul_eq_tb;
   localparam int unsigned MaxGroups = 16384;
   localparam int unsigned MaxBeats = 131072;
   localparam int unsigned TimeoutCycles = 2000000;
+  localparam int unsigned Passes = 4;
+  localparam int unsigned AbortLimit = 2000;
 
   logic clk;
   logic rst_n;
@@ -130,6 +132,13 @@ module ykp_ul_eq_tb;
   longint unsigned cycle;
   int unsigned errors;
   int unsigned seen;
+  int unsigned pass;
+  int unsigned cell_beats[NumCells][$];
+  int unsigned cell_seen[NumCells];
+  bit checking;
+  bit in_order;
+  bit skip_cell0;
+  bit stop_drivers;
   int unsigned printed;
   int unsigned ready_percent;
   int unsigned gap_percent;
@@ -150,26 +159,31 @@ module ykp_ul_eq_tb;
     end
   end
 
-  // output check with random backpressure
+  // output check with random backpressure, per cell and, where no cell is aborted, in order
   always @(posedge clk) begin
     out_bus.ready <= ($urandom % 100) < ready_percent;
-    if (rst_n && out_bus.valid && out_bus.ready) begin
+    if (rst_n && checking && out_bus.valid && out_bus.ready) begin
       logic [3:0] flags;
+      int unsigned c;
+      int unsigned want;
       flags = {out_bus.item_last, out_bus.last, out_bus.first, out_bus.cell_id[0]};
-      if (seen >= want_count) begin
+      c = out_bus.cell_id;
+      want = in_order ? seen : (cell_seen[c] < cell_beats[c].size() ? cell_beats[c][cell_seen[c]] : want_count);
+      if (want >= want_count) begin
         errors++;
         if (printed++ < 20)
-          $error("cycle %0d: output beat beyond the %0d expected", cycle, want_count);
-      end else if (out_bus.data !== want_data[seen] || flags !== want_flags[seen] ||
-                   (out_bus.first && out_bus.addr !== want_addr[seen])) begin
+          $error("pass %0d cycle %0d: output beat beyond those expected", pass, cycle);
+      end else if (out_bus.data !== want_data[want] || flags !== want_flags[want] ||
+                   (out_bus.first && out_bus.addr !== want_addr[want])) begin
         errors++;
         if (printed++ < 20) begin
-          $error("cycle %0d beat %0d: data %h flags %b addr %h, expected %h %b %h", cycle, seen,
-                 out_bus.data, flags, out_bus.addr, want_data[seen], want_flags[seen],
-                 want_addr[seen]);
+          $error("pass %0d cycle %0d beat %0d: data %h flags %b addr %h, expected %h %b %h", pass,
+                 cycle, want, out_bus.data, flags, out_bus.addr, want_data[want], want_flags[want],
+                 want_addr[want]);
         end
       end
       seen++;
+      cell_seen[c]++;
     end
   end
 
@@ -179,22 +193,22 @@ module ykp_ul_eq_tb;
 
   // the transfer happens at the edge after a cycle in which ready was high
   task automatic handshake_item();
-    do @(negedge clk); while (!item_bus.fire);
+    do @(negedge clk); while (!item_bus.fire && !stop_drivers);
     @(posedge clk);
   endtask
 
   task automatic handshake_slope();
-    do @(negedge clk); while (!slope_bus.ready);
+    do @(negedge clk); while (!slope_bus.ready && !stop_drivers);
     @(posedge clk);
   endtask
 
   task automatic handshake_weight();
-    do @(negedge clk); while (!weight_bus.ready);
+    do @(negedge clk); while (!weight_bus.ready && !stop_drivers);
     @(posedge clk);
   endtask
 
   task automatic handshake_data();
-    do @(negedge clk); while (!data_bus.ready);
+    do @(negedge clk); while (!data_bus.ready && !stop_drivers);
     @(posedge clk);
   endtask
 
@@ -204,6 +218,8 @@ module ykp_ul_eq_tb;
 
   task automatic drive_items();
     for (int i = 0; i < item_count; i++) begin
+      if (stop_drivers) break;
+      if (skip_cell0 && items[i].cell_id == 0) continue;
       while (idle()) begin
         item_bus.valid <= 1'b0;
         @(posedge clk);
@@ -217,6 +233,8 @@ module ykp_ul_eq_tb;
 
   task automatic drive_slopes();
     for (int i = 0; i < item_count; i++) begin
+      if (stop_drivers) break;
+      if (skip_cell0 && items[i].cell_id == 0) continue;
       while (idle()) begin
         slope_bus.valid <= 1'b0;
         @(posedge clk);
@@ -235,6 +253,11 @@ module ykp_ul_eq_tb;
     index = 0;
     for (int i = 0; i < item_count; i++) begin
       for (int g = 0; g < item_groups[i]; g++) begin
+        if (stop_drivers) break;
+        if (skip_cell0 && items[i].cell_id == 0) begin
+          index++;
+          continue;
+        end
         while (idle()) begin
           weight_bus.valid <= 1'b0;
           @(posedge clk);
@@ -256,6 +279,11 @@ module ykp_ul_eq_tb;
     index = 0;
     for (int i = 0; i < item_count; i++) begin
       for (int b = 0; b < item_beats[i]; b++) begin
+        if (stop_drivers) break;
+        if (skip_cell0 && items[i].cell_id == 0) begin
+          index++;
+          continue;
+        end
         while (idle()) begin
           data_bus.valid <= 1'b0;
           @(posedge clk);
@@ -287,24 +315,77 @@ module ykp_ul_eq_tb;
     weight_bus.valid = 1'b0;
     slope_bus.valid = 1'b0;
     ctl_bus.abort = '0;
+    for (int w = 0; w < want_count; w++) cell_beats[want_flags[w][0]].push_back(w);
     rst_n = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;
-    fork
-      drive_items();
-      drive_slopes();
-      drive_weights();
-      drive_data();
-    join
-    while (seen < want_count) @(posedge clk);
-    wait_cycles(50);
-    if (u_dut.ctl.eq_busy != '0) begin
-      errors++;
-      $error("busy flags %b after the last item", u_dut.ctl.eq_busy);
+
+    // pass 0 in order, pass 1 cut by a reset in mid-traffic, pass 2 in order from the first cycle
+    // after that reset, pass 3 aborts cell 0 in mid-traffic
+    for (pass = 0; pass < Passes; pass++) begin
+      seen = 0;
+      cell_seen[0] = 0;
+      cell_seen[1] = 0;
+      checking = pass != 1;
+      in_order = pass != 3;
+      skip_cell0 = 1'b0;
+      stop_drivers = 1'b0;
+      fork
+        drive_items();
+        drive_slopes();
+        drive_weights();
+        drive_data();
+        if (pass == 1) begin
+          wait_cycles(500 + $urandom % 3000);
+          stop_drivers = 1'b1;
+          rst_n <= 1'b0;
+          wait_cycles(3);
+          item_bus.valid <= 1'b0;
+          slope_bus.valid <= 1'b0;
+          weight_bus.valid <= 1'b0;
+          data_bus.valid <= 1'b0;
+          rst_n <= 1'b1;
+        end
+        if (pass == 3) begin
+          int unsigned held;
+          wait_cycles(500 + $urandom % 3000);
+          skip_cell0 = 1'b1;
+          ctl_bus.abort <= 2'b01;
+          held = 0;
+          do begin
+            @(posedge clk);
+            held++;
+          end while (u_dut.ctl.eq_busy[0] && held < 10 * AbortLimit);
+          // beats and items of cell 0 still offered are taken while the abort holds, as the
+          // units ahead would have dropped them themselves
+          while ((item_bus.valid && item_bus.item.cell_id == 0) ||
+                 (slope_bus.valid && slope_bus.cell_id == 0) ||
+                 (weight_bus.valid && weight_bus.cell_id == 0) ||
+                 (data_bus.valid && data_bus.cell_id == 0))
+          @(posedge clk);
+          if (held > AbortLimit) begin
+            errors++;
+            $error("busy of the aborted cell held %0d cycles", held);
+          end
+          $display("ul_eq: abort of cell 0 done after %0d cycles, %0d of its %0d beats out", held,
+                   cell_seen[0], cell_beats[0].size());
+          ctl_bus.abort <= 2'b00;
+        end
+      join
+      if (pass == 3) while (cell_seen[1] < cell_beats[1].size()) @(posedge clk);
+      else if (pass != 1) while (seen < want_count) @(posedge clk);
+      wait_cycles(200);
+      if (u_dut.ctl.eq_busy != '0) begin
+        errors++;
+        $error("busy flags %b after pass %0d", u_dut.ctl.eq_busy, pass);
+      end
     end
-    $display("ul_eq: %0d items, %0d output beats checked, %0d errors", item_count, seen, errors);
+
+    $display(
+        "ul_eq: %0d passes of %0d items (one cut by a reset, one with cell 0 aborted), %0d errors",
+        Passes, item_count, errors);
     $display("ul_eq: %0d data beats taken, %0d cycles held back", data_taken, data_stalled);
-    $display("%0d passed, %0d failed", errors == 0 ? item_count : 0, errors == 0 ? 0 : 1);
+    $display("%0d passed, %0d failed", errors == 0 ? Passes * item_count : 0, errors == 0 ? 0 : 1);
     if (errors != 0) $fatal(1, "ul_eq test failed");
     $finish;
   end
