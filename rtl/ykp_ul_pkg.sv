@@ -61,6 +61,10 @@ package ykp_ul_pkg;
   // descriptor, allocation and record layout
   localparam int unsigned AllocBeats = 4;
   localparam int unsigned RecordBeats = 4;
+  // verilator lint_off UNUSEDPARAM
+  // the bound checkers are its only users
+  localparam int unsigned MaxFetchBeats = MaxAllocs * AllocBeats;
+  // verilator lint_on UNUSEDPARAM
   localparam int unsigned FetchBeatsW = 7;
   localparam int unsigned RingIdxW = 16;
   localparam int unsigned RingLog2W = 4;

@@ -40,7 +40,6 @@ module ykp_ul_host_chk
     input logic [NumCells-1:0][NumCounters-1:0] counter_clear
 );
 
-  localparam int unsigned MaxFetchBeats = MaxAllocs * AllocBeats;
 
   // counters are predicted from the cycle before, which must be out of reset
   logic running_q;
