@@ -92,7 +92,7 @@ Consumption and buffers
    * - ``ctl``
      - abort of a cell and the unit's busy flags
 
-Items are handled strictly in order. The slope beat and the weight beats of an item are consumed in order and belong to the oldest item whose data is not yet complete, or, once all its weights are in, to the next one.
+Items are handled strictly in order. The slope beat and the weight beats of an item are consumed in order and belong to the oldest item whose data is not yet complete, or, once all its weights are in, to the next one. The grid reader returns the DMRS of an item's pass 3 only after the data of the previous item, so the weights of an item never arrive while the data of the previous item is incomplete. The weight buffer relies on this order: it holds the chunks of one item at a time, and an abort of the item in progress frees all three chunk places.
 
 The weight buffer holds the weights and exponents of three chunks of groups (at most 48 groups each). Weight beats of a chunk are written as they come, and they are accepted while one of the three chunk places is free. A place is freed when the last data beat of its chunk has been taken. The data of chunk c is taken only when all of chunk c's weights are in and the item's slope beat is there. Because the grid reader sends the DMRS of chunk c + 2 ahead of the data of chunk c, the weights of chunks c + 1 and c + 2 can arrive while the data of chunk c is processed.
 

@@ -139,6 +139,7 @@ module ykp_ul_eq_tb;
   bit in_order;
   bit skip_cell0;
   bit stop_drivers;
+  int unsigned data_items_sent;
   int unsigned printed;
   int unsigned ready_percent;
   int unsigned gap_percent;
@@ -252,6 +253,11 @@ module ykp_ul_eq_tb;
     int unsigned index;
     index = 0;
     for (int i = 0; i < item_count; i++) begin
+      // the grid reader returns an item's last DMRS only after the previous item's data
+      while (data_items_sent < i && !stop_drivers) begin
+        weight_bus.valid <= 1'b0;
+        @(posedge clk);
+      end
       for (int g = 0; g < item_groups[i]; g++) begin
         if (stop_drivers) break;
         if (skip_cell0 && items[i].cell_id == 0) begin
@@ -296,6 +302,7 @@ module ykp_ul_eq_tb;
         handshake_data();
         index++;
       end
+      data_items_sent = i + 1;
     end
     data_bus.valid <= 1'b0;
   endtask
@@ -330,6 +337,7 @@ module ykp_ul_eq_tb;
       in_order = pass != 3;
       skip_cell0 = 1'b0;
       stop_drivers = 1'b0;
+      data_items_sent = 0;
       fork
         drive_items();
         drive_slopes();
