@@ -2,8 +2,11 @@ module ykp_ul_wr
   import ykp_ul_pkg::*;
 #(
     parameter int unsigned OutBeats = 64,
+    parameter int unsigned EntryDepth = 16,
+    parameter int unsigned ItemLimit = 4,
     parameter int unsigned QueueRecords = 8,
-    parameter int unsigned RecordWrites = 8
+    parameter int unsigned RecordWrites = 8,
+    parameter int unsigned RespDepth = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,7 +43,8 @@ module ykp_ul_wr
 );
 
   localparam int unsigned PtrW = $clog2(OutBeats);
-  localparam int unsigned RecPtrW = 6;
+  localparam int unsigned RecPtrW = $clog2(QueueRecords + RecordWrites) + 2;
+  localparam int unsigned StartW = PtrW > RecPtrW ? PtrW : RecPtrW;
 
   // output bursts
   logic head_valid;
@@ -115,8 +119,11 @@ module ykp_ul_wr
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     ykp_ul_wr_cell #(
+        .EntryDepth  (EntryDepth),
+        .ItemLimit   (ItemLimit),
         .QueueRecords(QueueRecords),
-        .RecordWrites(RecordWrites)
+        .RecordWrites(RecordWrites),
+        .RespDepth   (RespDepth)
     ) u_cell (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -232,14 +239,15 @@ module ykp_ul_wr
   logic data_idle;
 
   ykp_ul_wr_data #(
-      .OutBeats(OutBeats)
+      .OutBeats(OutBeats),
+      .RecPtrW (RecPtrW)
   ) u_data (
       .clk         (clk),
       .rst_n       (rst_n),
       .job_push    (grant || head_drop),
       .job_record  (grant && pick_rec),
       .job_cell    (head_drop ? head_cell : pick),
-      .job_start   (pick_rec ? PtrW'(rec_start[pick]) : head_start),
+      .job_start   (pick_rec ? StartW'(rec_start[pick]) : StartW'(head_start)),
       .job_beats   (head_drop ? head_rest : (pick_rec ? 4'(RecordBeats) : head_beats)),
       .job_overflow(rec_overflow[pick]),
       .job_skip    (head_drop),

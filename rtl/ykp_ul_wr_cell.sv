@@ -6,7 +6,7 @@ module ykp_ul_wr_cell
     parameter int unsigned QueueRecords = 8,
     parameter int unsigned RecordWrites = 8,
     parameter int unsigned RespDepth = 16,
-    localparam int unsigned RamAddrW = 6
+    localparam int unsigned RamAddrW = $clog2(QueueRecords + RecordWrites) + 2
 ) (
     input logic clk,
     input logic rst_n,

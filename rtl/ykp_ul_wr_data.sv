@@ -3,8 +3,9 @@ module ykp_ul_wr_data
 #(
     parameter int unsigned OutBeats = 64,
     parameter int unsigned JobDepth = 4,
+    parameter int unsigned RecPtrW = 6,
     localparam int unsigned PtrW = $clog2(OutBeats),
-    localparam int unsigned RecPtrW = 6
+    localparam int unsigned StartW = PtrW > RecPtrW ? PtrW : RecPtrW
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +14,7 @@ module ykp_ul_wr_data
     input logic job_push,
     input logic job_record,
     input cell_t job_cell,
-    input logic [PtrW-1:0] job_start,
+    input logic [StartW-1:0] job_start,
     input logic [3:0] job_beats,
     input logic job_overflow,
     input logic job_skip,
@@ -45,7 +46,7 @@ module ykp_ul_wr_data
   typedef struct packed {
     logic record;
     cell_t cell_id;
-    logic [PtrW-1:0] start;
+    logic [StartW-1:0] start;
     logic [3:0] beats;
     logic overflow;
     logic skip;
@@ -108,7 +109,7 @@ module ykp_ul_wr_data
   assign zero_beat = job.record && beat_idx_q == 4'd3;
 
   assign out_rd_en = step && !job.record;
-  assign out_rd_addr = job.start + PtrW'(beat_idx_q);
+  assign out_rd_addr = PtrW'(job.start) + PtrW'(beat_idx_q);
   for (genvar c = 0; c < NumCells; c++) begin : g_rec_rd
     assign rec_rd_en[c] = step && job.record && !zero_beat && job.cell_id == cell_t'(c);
   end

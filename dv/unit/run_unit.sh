@@ -6,7 +6,7 @@
 # UNIT_GEN_ARGS passes extra options to the vector script (rootgen: --all for every root).
 set -euo pipefail
 
-unit=${1:?unit name: rootgen, fft_core, ifft2 or decim}
+unit=${1:?unit name: rootgen, fft_core, ifft2, decim, ul_rd or ul_wr}
 shift
 seed=1
 if [[ $# -gt 0 && $1 != -- ]]; then
