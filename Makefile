@@ -39,7 +39,7 @@ elab:
 RESULTS := $(BUILD)/results
 JOBS ?= $(shell nproc)
 UNIT_TESTS := rootgen fft_core ifft2 decim
-UL_UNIT_TESTS := ul_ref ul_chest ul_mmse ul_eq
+UL_UNIT_TESTS := ul_ref ul_chest ul_mmse ul_eq ul_rd ul_wr
 TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_root long_two_ues long_straddle \
 	long_ncs0_two_reps two_cells long_desc_errors long_antenna_levels long_three_occasions \
 	ring_full queue_full err_desc err_axi err_lanes err_stall err_sparse err_reset err_overlap \

@@ -6,11 +6,7 @@
 # UNIT_GEN_ARGS passes extra options to the vector script (rootgen: --all for every root).
 set -euo pipefail
 
-<<<<<<< HEAD
-unit=${1:?unit name: rootgen, fft_core, ifft2, decim, ul_ref or ul_chest}
-=======
-unit=${1:?unit name: rootgen, fft_core, ifft2, decim, ul_rd or ul_wr}
->>>>>>> ul-axi
+unit=${1:?unit name: rootgen, fft_core, ifft2, decim, ul_ref, ul_chest, ul_mmse, ul_eq, ul_rd or ul_wr}
 shift
 seed=1
 if [[ $# -gt 0 && $1 != -- ]]; then
