@@ -350,8 +350,17 @@ module ykp_ul_wr_cell
   end
 
   logic [RamAddrW-1:0] ram_wr_addr;
+  beat_t ram_wr_data;
 
   assign ram_wr_addr = {tail_q[SlotW-1:0], latch_beat_q};
+
+  always_comb begin
+    case (latch_beat_q)
+      2'd0: ram_wr_data = latch_q[0];
+      2'd1: ram_wr_data = latch_q[1];
+      default: ram_wr_data = latch_q[2];
+    endcase
+  end
 
   ykp_ram_2p #(
       .Depth(Slots * 4),
@@ -360,7 +369,7 @@ module ykp_ul_wr_cell
       .clk    (clk),
       .wr_en  (latch_busy_q),
       .wr_addr(ram_wr_addr),
-      .wr_data(latch_q[latch_beat_q]),
+      .wr_data(ram_wr_data),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
