@@ -63,4 +63,4 @@ Parameters
 Verification
 ------------
 
-The unit testbench (``dv/unit/ul_rd``) fires random items of both cells (1 to 100 resource blocks, normal and extended CP, shortened, both slots, grids placed so that reads cross 4 KB) against a memory model with random latency up to 100 cycles, interleaved IDs, random ``rvalid`` gaps and injected read errors, with random backpressure on both streams and on ``rdstat``. Host fetches run alongside. Every grid burst is compared with the read order computed independently in ``gen_ul_rd.py``, and every beat, pass, ``last`` flag and read status with the same model. The bench also aborts cell 1 three times and resets the unit in mid-traffic. The checker ``ykp_ul_rd_chk`` is bound in every run. The formal harness ``formal/ykp_ul_rd_credit`` checks, at 32 beats of buffer, that a grid read is issued only when the beats reserved and not yet gone leave room for all its beats, and that the credit register matches that count.
+The unit testbench (``dv/unit/ul_rd``) fires random items of both cells (1 to 100 resource blocks, normal and extended CP, shortened, both slots, grids placed so that reads cross 4 KB) against a memory model with random latency up to 100 cycles, interleaved IDs, random ``rvalid`` gaps and injected read errors, with random backpressure on both streams and on ``rdstat``. Host fetches run alongside. Every grid burst is compared with the read order computed independently in ``gen_ul_rd.py``, and every beat, pass, ``last`` flag and read status with the same model. The bench also aborts cell 1 three times and resets the unit in mid-traffic. The checker ``ykp_ul_rd_chk`` is bound in every run. The formal harness ``formal/ykp_ul_rd_credit`` checks, at 32 beats of buffer, that a grid read is issued only when the beats reserved and not yet gone leave room for all its beats, and that the credit register matches that count. It is a bounded proof of 17 cycles from reset.
