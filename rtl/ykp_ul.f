@@ -30,5 +30,6 @@ ykp_ul_chest_smooth.sv
 ykp_ul_chest_cordic.sv
 ykp_ul_chest_div.sv
 ykp_ul_chest_stats.sv
+ykp_ul_chest_chan.sv
 ykp_ul_chest.sv
 ykp_ul_top.sv

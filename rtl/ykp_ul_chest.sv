@@ -14,8 +14,8 @@ module ykp_ul_chest
 
   localparam int unsigned PW = 18;
   localparam int unsigned CorrW = 48;
-  localparam int unsigned ChanDepth = 12;
-  localparam int unsigned ChanCountW = $clog2(ChanDepth + 1);
+  localparam int unsigned ChanSlots = 16;
+  localparam int unsigned ChanCountW = $clog2(ChanSlots + 1);
   localparam int unsigned SmallDepth = 2;
   localparam int unsigned SmallCountW = $clog2(SmallDepth + 1);
 
@@ -395,21 +395,11 @@ module ykp_ul_chest
     est_t  est;
   } est_entry_t;
 
-  typedef struct packed {
-    cell_t cell_id;
-    chan_t [NumAntennas-1:0][MaxLayers-1:0] chan;
-    logic [SigmaW-1:0] sigma;
-    logic signed [ScaleW-1:0] scale;
-    logic first;
-    logic last;
-  } chan_entry_t;
 
   slope_entry_t slope_push_entry;
   slope_entry_t slope_head;
   est_entry_t est_push_entry;
   est_entry_t est_head;
-  chan_entry_t chan_push_entry;
-  chan_entry_t chan_head;
   logic slope_push;
   logic slope_pop;
   logic slope_empty;
@@ -419,13 +409,11 @@ module ykp_ul_chest
   logic est_empty;
   logic est_full;
   logic chan_push;
-  logic chan_pop;
-  logic chan_empty;
-  logic unused_chan_full;
+  logic chan_group_pushed;
   logic [NumCells-1:0][SmallCountW-1:0] slope_cells_q;
   logic [NumCells-1:0][SmallCountW-1:0] est_cells_q;
-  logic [NumCells-1:0][ChanCountW-1:0] chan_cells_q;
-  logic [ChanCountW-1:0] chan_count_q;
+  logic [ChanCountW-1:0] chan_groups;
+  logic [NumCells-1:0] chan_busy;
 
   assign slope_push = slope_ready_q && (state_q == ChestWait1) && !slope_full && !kill;
   assign slope_push_entry = '{cell_id: cell_q, start: start_q, step: step_q};
@@ -507,66 +495,45 @@ module ykp_ul_chest
     return ChanW'(wide);
   endfunction
 
-  chan_t [NumAntennas-1:0][MaxLayers-1:0] chan_buffer_q;
-  chan_t [NumAntennas-1:0][MaxLayers-1:0] chan_now;
-  logic chan_layer_valid;
-
-  assign chan_layer_valid = smooth_valid && final_pass;
+  chan_t [NumAntennas-1:0] chan_now;
 
   always_comb begin
-    chan_now = chan_buffer_q;
     for (int a = 0; a < NumAntennas; a++) begin
-      chan_now[a][smooth_layer].i = to_chan(smooth_value[a][0], scale_q);
-      chan_now[a][smooth_layer].q = to_chan(smooth_value[a][1], scale_q);
+      chan_now[a].i = to_chan(smooth_value[a][0], scale_q);
+      chan_now[a].q = to_chan(smooth_value[a][1], scale_q);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (clear_q) chan_buffer_q <= '0;
-    else if (chan_layer_valid) chan_buffer_q <= chan_now;
-  end
+  assign chan_push = smooth_valid && final_pass && !kill;
 
-  assign chan_push = chan_layer_valid && (smooth_layer == LayerW'(layers_q - 1'b1)) && !kill;
-  assign chan_push_entry = '{
-          cell_id: cell_q,
-          chan: chan_now,
-          sigma: sigma_q,
-          scale: scale_q,
-          first: smooth_group == '0,
-          last: smooth_group == last_group_q
-      };
-
-  ykp_fe_fifo #(
-      .Width($bits(chan_entry_t)),
-      .Depth(ChanDepth)
-  ) u_chan_fifo (
+  ykp_ul_chest_chan #(
+      .Slots(ChanSlots)
+  ) u_chan (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
+      .abort(ctl.abort),
       .push(chan_push),
-      .push_data(chan_push_entry),
-      .pop(chan_pop),
-      .pop_data(chan_head),
-      .empty(chan_empty),
-      .full(unused_chan_full)
+      .push_layer(smooth_layer),
+      .push_value(chan_now),
+      .push_cell(cell_q),
+      .push_layers(layers_q),
+      .push_sigma(sigma_q),
+      .push_scale(scale_q),
+      .push_first(smooth_group == '0),
+      .push_last(smooth_group == last_group_q),
+      .chan(chan),
+      .groups(chan_groups),
+      .group_pushed(chan_group_pushed),
+      .busy(chan_busy)
   );
-
-  assign chan.valid = !chan_empty && !ctl.abort[chan_head.cell_id];
-  assign chan.chan = chan_head.chan;
-  assign chan.sigma = chan_head.sigma;
-  assign chan.scale = chan_head.scale;
-  assign chan.first = chan_head.first;
-  assign chan.last = chan_head.last;
-  assign chan.cell_id = chan_head.cell_id;
-  assign chan_pop = (chan.valid && chan.ready) || (!chan_empty && ctl.abort[chan_head.cell_id]);
 
   // pass 3 takes the first beat of a group only if the chan fifo has room for every group begun
   logic [ScW-1:0] begun_q;
   logic [ScW-1:0] pushed_q;
   logic [  ScW:0] reserved;
 
-  assign reserved = (ScW + 1)'(chan_count_q) + (ScW + 1)'(begun_q - pushed_q);
-  assign credit   = (state_q != ChestRun3) || (kmod_q != '0) || (reserved < (ScW + 1)'(ChanDepth));
+  assign reserved = (ScW + 1)'(chan_groups) + (ScW + 1)'(begun_q - pushed_q);
+  assign credit   = (state_q != ChestRun3) || (kmod_q != '0) || (reserved < (ScW + 1)'(ChanSlots));
 
   always_ff @(posedge clk) begin
     if (!rst_n || load) begin
@@ -574,7 +541,7 @@ module ykp_ul_chest
       pushed_q <= '0;
     end else begin
       if (accept && state_q == ChestRun3 && kmod_q == '0) begun_q <= begun_q + 1'b1;
-      if (chan_push) pushed_q <= pushed_q + 1'b1;
+      if (chan_group_pushed) pushed_q <= pushed_q + 1'b1;
     end
   end
 
@@ -603,7 +570,7 @@ module ykp_ul_chest
     end else begin
       if (cordic_done) slope_ready_q <= 1'b1;
       if (stats_done) est_ready_q <= 1'b1;
-      if (chan_push && chan_push_entry.last) last_chan_q <= 1'b1;
+      if (chan_group_pushed && smooth_group == last_group_q) last_chan_q <= 1'b1;
       unique case (state_q)
         ChestRun1: if (pass_end) state_q <= ChestWait1;
         ChestWait1: if (slope_push) state_q <= ChestRun2;
@@ -626,10 +593,7 @@ module ykp_ul_chest
     if (!rst_n) begin
       slope_cells_q <= '0;
       est_cells_q   <= '0;
-      chan_cells_q  <= '0;
-      chan_count_q  <= '0;
     end else begin
-      chan_count_q <= count_step(chan_count_q, chan_push, chan_pop);
       for (int c = 0; c < NumCells; c++) begin
         slope_cells_q[c] <= SmallCountW'(count_step(
             ChanCountW'(slope_cells_q[c]),
@@ -641,11 +605,6 @@ module ykp_ul_chest
             est_push && cell_q == cell_t'(c),
             est_pop && est_head.cell_id == cell_t'(c)
         ));
-        chan_cells_q[c] <= count_step(
-            chan_cells_q[c],
-            chan_push && cell_q == cell_t'(c),
-            chan_pop && chan_head.cell_id == cell_t'(c)
-        );
       end
     end
   end
@@ -653,7 +612,7 @@ module ykp_ul_chest
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
       ctl.chest_busy[c] = queue_busy[c] || (active && cell_q == cell_t'(c)) ||
-          (slope_cells_q[c] != '0) || (est_cells_q[c] != '0) || (chan_cells_q[c] != '0);
+          (slope_cells_q[c] != '0) || (est_cells_q[c] != '0) || chan_busy[c];
     end
   end
 

@@ -111,7 +111,7 @@ Items are taken from the item interface in order. ``chest_ready`` is high while 
 * after the last beat of pass 2, until the smoothing window has passed the last group, the noise variance and the powers are divided out and the scale is chosen;
 * after the last beat of pass 3, until the smoothing window has passed the last group.
 
-Meanwhile ``dmrs.ready`` and ``refseq.ready`` are low. In pass 3 the unit takes the first beat of a group only while the chan FIFO of 12 entries has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which the 12 entries cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
+Meanwhile ``dmrs.ready`` and ``refseq.ready`` are low. In pass 3 the chan values of a group are written layer by layer into a buffer of 16 groups, from which the head group is read into one of two output registers while the other waits at ``chan``. The unit takes the first beat of a group only while the buffer has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which 16 groups cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
 
 Least squares
 -------------
@@ -383,21 +383,21 @@ The waits at the ends of the passes are the unit's per-item fixed cost. After pa
      - 27 to 33
      - 33 to 58
 
-At G = 1 and G = 2 pass 3 also takes fewer than one beat per clock, because the chan FIFO limits the groups in flight. The weight unit takes at least 6 cycles per group, so this is below its own rate.
+At G = 1 and G = 2 pass 3 also takes fewer than one beat per clock, because the chan buffer limits the groups in flight (about 2.5 cycles per group at G = 1 and L = 1). The weight unit takes at least 6 cycles per group, so this stays below its own rate.
 
 Abort
 -----
 
-While ``ctl.abort[c]`` is high, waiting items of cell c are dropped, an item of cell c whose passes run is stopped and its statistics are cleared, DMRS beats and reference values of cell c are taken and discarded, values of cell c in the pipeline produce no output, and FIFO entries of cell c (chan, slope and est) are removed, one per cycle and FIFO, without being presented. ``ctl.chest_busy[c]`` is high while the unit holds any of these for cell c and falls at most 16 cycles after the abort rises. An item of the other cell is neither dropped nor changed. The pipeline holds the statistics of one item at a time, so an item of the other cell waits in the queue until the stopped item is cleared, which happens in the cycle the abort rises.
+While ``ctl.abort[c]`` is high, waiting items of cell c are dropped, an item of cell c whose passes run is stopped and its statistics are cleared, DMRS beats and reference values of cell c are taken and discarded, values of cell c in the pipeline produce no output, and entries of cell c in the chan buffer and the slope and est FIFOs are removed, one per cycle and FIFO, without being presented. ``ctl.chest_busy[c]`` is high while the unit holds any of these for cell c and falls at most 16 cycles after the abort rises. An item of the other cell is neither dropped nor changed. The pipeline holds the statistics of one item at a time, so an item of the other cell waits in the queue until the stopped item is cleared, which happens in the cycle the abort rises.
 
 Resources
 ---------
 
-Multipliers: 16 of 16 × 16 bits (least squares, two stages), 16 of 18 × 18 bits shared by the pass 1 correlation and the slope removal, 8 of 22 × 17 bits for the smoothing, and 16 of 19 × 19 bits for the residual and power squares (all three stages). Two RAMs of 64 words of 144 bits hold the last 16 groups of X for the smoothing window and for the centre of the residual. The chan FIFO holds 12 groups of 545 bits in flops, and the slope and est FIFOs two entries each.
+Multipliers: 16 of 16 × 16 bits (least squares, two stages), 16 of 18 × 18 bits shared by the pass 1 correlation and the slope removal, 8 of 22 × 17 bits for the smoothing, and 16 of 19 × 19 bits for the residual and power squares (all three stages). Two RAMs of 64 words of 144 bits hold the last 16 groups of X for the smoothing window and for the centre of the residual, and one RAM of 64 words of 128 bits is the chan buffer (16 groups of 4 layers), 26,624 bits in all. The two chan output registers hold 512 bits each, and the slope and est FIFOs two entries each.
 
 Checks
 ------
 
-The checker ``ykp_ul_chest_chk`` asserts that ``chest_ready`` is low in reset and no output is valid in the cycle after it, that every output holds its payload until it is taken unless its cell aborts, that chan beats of an item run from ``first`` to ``last``, that every DMRS beat and reference value taken belongs to the cell and pass in progress and ends the pass exactly on k = M − 1, that the chan FIFO never overflows, and that ``chest_busy[c]`` is low once the abort of cell c has been held for 16 cycles.
+The checker ``ykp_ul_chest_chk`` asserts that ``chest_ready`` is low in reset and no output is valid in the cycle after it, that every output holds its payload until it is taken unless its cell aborts, that chan beats of an item run from ``first`` to ``last``, that every DMRS beat and reference value taken belongs to the cell and pass in progress and ends the pass exactly on k = M − 1, that the chan buffer is never committed beyond its 16 groups, and that ``chest_busy[c]`` is low once the abort of cell c has been held for 16 cycles.
 
 The unit testbench (``dv/unit/ul_chest``) drives 37 to 40 items per seed and compares every slope, est and chan beat bit for bit with a NumPy model written from this document. The items are noiseless pure delays at every G with 1 to 4 layers, four layers with OCC at a common 0.5 µs (shifts 0, 6, 3, 9), two UEs 20 dB apart (shifts 0 and 3, G = 4), S of 3 and 15 on allocations of 1 to 5 resource blocks, full-band items at G = 1 and G = 6, a floor above the noise, an allocation with no UE transmitting, a near full-scale input and random ones, with random gaps on both inputs and backpressure on the outputs. The bench prints the estimate's error against the true channel at the group centres with the slope put back. At seed 1 this is −71 dB at G = 1, −61 dB at G = 2 and −41 to −50 dB at G = 6 for the pure delays, −46 to −47 dB for the four OCC layers and −34 dB for the weaker of the two UEs. Abort and reset are not exercised by this bench.

@@ -1,8 +1,8 @@
 module ykp_ul_chest_chk
   import ykp_ul_pkg::*;
 #(
-    parameter int unsigned ChanDepth = 12,
-    parameter int unsigned FillW = 4
+    parameter int unsigned ChanSlots = 16,
+    parameter int unsigned FillW = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +17,7 @@ module ykp_ul_chest_chk
     input logic pass_end,
     input logic [1:0] pass_now,
     input cell_t cell_q,
-    input logic chan_push,
-    input logic chan_pop,
-    input logic [FillW-1:0] chan_count
+    input logic [FillW-1:0] reserved
 );
 
   localparam int unsigned BusyBound = 16;
@@ -93,10 +91,9 @@ module ykp_ul_chest_chk
       accept |-> dmrs.last == pass_end && refseq.last == pass_end)
   else $error("pass length differs from the item's subcarriers");
 
-  // the chan fifo never overflows
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chan_push && !chan_pop |-> chan_count < FillW'(ChanDepth))
-  else $error("chan fifo overflow");
+  // groups in the chan buffer and groups begun never exceed its slots
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= FillW'(ChanSlots))
+  else $error("chan buffer overcommitted");
 
   // abort
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
@@ -121,7 +118,5 @@ bind ykp_ul_chest ykp_ul_chest_chk u_chk (
     .pass_end(pass_end),
     .pass_now(pass_now),
     .cell_q(cell_q),
-    .chan_push(chan_push),
-    .chan_pop(chan_pop),
-    .chan_count(chan_count_q)
+    .reserved(reserved)
 );

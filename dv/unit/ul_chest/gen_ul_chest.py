@@ -147,6 +147,13 @@ def cases(rng):
         out.append({"num_rb": rng.randrange(1, 40), "layers": rng.randrange(1, min(spacing, 4) + 1),
                     "spacing": spacing, "smooth": rng.choice(range(3, 16, 2)),
                     "noise": rng.choice((0.0, 10.0, 100.0, 1000.0)), "name": f"random {index}"})
+    # the bench aborts cell 1 in the second pass of the third item from the end, while the next
+    # item of cell 1 waits; the last item, of cell 0, must come out unchanged
+    out.append({"num_rb": 24, "layers": 2, "spacing": 2, "smooth": 5, "noise": 20.0, "cell": 1, "name": "aborted"})
+    out.append({"num_rb": 8, "layers": 1, "spacing": 1, "smooth": 3, "noise": 20.0, "cell": 1,
+                "name": "dropped from the queue"})
+    out.append({"num_rb": 12, "layers": 3, "spacing": 3, "smooth": 7, "noise": 20.0, "cell": 0,
+                "name": "after the abort"})
     return out
 
 
@@ -164,7 +171,8 @@ def main():
         item, dmrs, truth = make_item(rng, case)
         ref = chest_model.reference(item["num_rb"], item["root"], item["nzc"], item["phase_list"])
         result = chest_model.estimate(item, dmrs, ref)
-        pressure = rng.choice((0, 0, 1, 2))
+        pressure = 0 if case["name"] in ("aborted", "dropped from the queue", "after the abort") else \
+            rng.choice((0, 0, 1, 2))
         items.append(" ".join(str(v) for v in (
             item["cell"], item["num_rb"], item["layers"], item["spacing"], item["smooth"], item["occ_neg"],
             *item["shift"], item["noise_floor"], pressure)))

@@ -33,12 +33,28 @@ module ykp_ul_chest_tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  assign item.rd_ready = 1'b1;
-  assign item.ref_ready = 1'b1;
+  assign item.rd_ready   = 1'b1;
+  assign item.ref_ready  = 1'b1;
   assign item.mmse_ready = 1'b1;
-  assign item.eq_ready = 1'b1;
-  assign item.wr_ready = 1'b1;
-  assign ctl.abort = '0;
+  assign item.eq_ready   = 1'b1;
+  assign item.wr_ready   = 1'b1;
+  // abort of cell 1 in the second pass of the third item from the end
+  int unsigned abort_item;
+  bit abort_started;
+  bit item_aborted[MaxItems];
+  int unsigned abort_cycles;
+  int unsigned busy_fell;
+
+  always @(posedge clk) begin
+    if (ctl.abort != '0) begin
+      abort_cycles <= abort_cycles + 1;
+      if (abort_cycles == 17 && ctl.chest_busy[1]) note_error("chest_busy of the aborted cell");
+      if (!ctl.chest_busy[1] && busy_fell == 0) busy_fell <= abort_cycles + 1;
+      if ((chan.valid && chan.cell_id) || (slope.valid && slope.cell_id) || (est.valid && est.cell_id))
+        note_error("output of the aborted cell presented");
+      if (abort_cycles == 24) ctl.abort <= '0;
+    end
+  end
 
   // vectors
   int unsigned item_count;
@@ -112,6 +128,7 @@ module ykp_ul_chest_tb;
   // stimulus
   task automatic offer_items();
     for (int i = 0; i < item_count; i++) begin
+      if (item_aborted[i]) continue;
       item.valid <= 1'b1;
       item.item <= '0;
       item.item.cell_id <= cell_t'(item_cell[i]);
@@ -136,6 +153,14 @@ module ykp_ul_chest_tb;
     for (int i = 0; i < item_count; i++) begin
       for (int pass = 1; pass <= 3; pass++) begin
         for (int k = 0; k < 12 * item_rb[i]; k++) begin
+          if (item_aborted[i]) break;
+          if (i == abort_item && pass == 2 && k == 50) begin
+            ctl.abort <= 2'b10;
+            abort_started <= 1'b1;
+            item_aborted[abort_item]   = 1'b1;
+            item_aborted[abort_item+1] = 1'b1;
+            break;
+          end
           if (item_pressure[i] != 0) begin
             while ($urandom_range(
                 0, 3
@@ -161,6 +186,10 @@ module ykp_ul_chest_tb;
     for (int i = 0; i < item_count; i++) begin
       for (int pass = 1; pass <= 3; pass++) begin
         for (int k = 0; k < 12 * item_rb[i]; k++) begin
+          if (item_aborted[i]) begin
+            refseq.valid <= 1'b0;
+            break;
+          end
           if (item_pressure[i] == 2) begin
             while ($urandom_range(
                 0, 2
@@ -205,6 +234,12 @@ module ykp_ul_chest_tb;
     int unsigned line_base;
     forever begin
       @(posedge clk);
+      while (abort_started && slope_item < item_count && item_aborted[slope_item]) slope_item++;
+      while (abort_started && est_item < item_count && item_aborted[est_item]) est_item++;
+      while (abort_started && chan_item < item_count && item_aborted[chan_item]) begin
+        chan_item++;
+        chan_group = 0;
+      end
       if (slope.valid && slope.ready) begin
         string want;
         string got;
@@ -311,11 +346,13 @@ module ykp_ul_chest_tb;
 
   initial begin
     rst_n = 1'b0;
+    ctl.abort = '0;
     item.valid = 1'b0;
     dmrs.valid = 1'b0;
     refseq.valid = 1'b0;
     cycle = 0;
     load_vectors();
+    abort_item = item_count - 3;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -340,12 +377,15 @@ module ykp_ul_chest_tb;
     end
     if (slope_item != item_count || est_item != item_count) note_error("missing slope or est");
     for (int i = 0; i < item_count; i++) begin
-      if (item_pressure[i] == 0) begin
+      if (item_pressure[i] == 0 && i < abort_item) begin
         $display("item %0d: N %0d L %0d G %0d S %0d, dmrs stalled %0d cycles, waits %0d %0d %0d",
                  i, item_rb[i], item_layers[i], item_spacing[i], item_smooth[i], stall_cycles[i],
                  wait_cycles[i][0], wait_cycles[i][1], wait_cycles[i][2]);
       end
     end
+    $display("abort of cell 1 in item %0d: chest_busy fell after %0d cycles", abort_item,
+             busy_fell);
+    if (busy_fell == 0) note_error("abort not seen");
     $display("%0d items, %0d outputs checked", item_count, checks);
     $display("%0d passed, %0d failed", (errors == 0) ? item_count : 0, errors);
     if (errors != 0) $fatal(1, "ul_chest bench failed");
