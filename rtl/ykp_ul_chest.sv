@@ -504,7 +504,26 @@ module ykp_ul_chest
     end
   end
 
-  assign chan_push = smooth_valid && final_pass && !kill;
+  // chan values registered before the buffer
+  logic chan_push_q;
+  logic [LayerW-1:0] chan_layer_q;
+  chan_t [NumAntennas-1:0] chan_value_q;
+  logic chan_first_q;
+  logic chan_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) chan_push_q <= 1'b0;
+    else chan_push_q <= smooth_valid && final_pass;
+  end
+
+  always_ff @(posedge clk) begin
+    chan_layer_q <= smooth_layer;
+    chan_value_q <= chan_now;
+    chan_first_q <= smooth_group == '0;
+    chan_last_q  <= smooth_group == last_group_q;
+  end
+
+  assign chan_push = chan_push_q && !kill;
 
   ykp_ul_chest_chan #(
       .Slots(ChanSlots)
@@ -513,14 +532,14 @@ module ykp_ul_chest
       .rst_n(rst_n),
       .abort(ctl.abort),
       .push(chan_push),
-      .push_layer(smooth_layer),
-      .push_value(chan_now),
+      .push_layer(chan_layer_q),
+      .push_value(chan_value_q),
       .push_cell(cell_q),
       .push_layers(layers_q),
       .push_sigma(sigma_q),
       .push_scale(scale_q),
-      .push_first(smooth_group == '0),
-      .push_last(smooth_group == last_group_q),
+      .push_first(chan_first_q),
+      .push_last(chan_last_q),
       .chan(chan),
       .groups(chan_groups),
       .group_pushed(chan_group_pushed),
@@ -549,7 +568,8 @@ module ykp_ul_chest
   logic last_chan_q;
   logic pipeline_busy;
 
-  assign pipeline_busy = front_busy || rotate_busy || smooth_busy || stats_busy || cordic_busy;
+  assign pipeline_busy = front_busy || rotate_busy || smooth_busy || stats_busy || cordic_busy ||
+      chan_push_q;
   assign load = head_valid && ((state_q == ChestIdle) || kill ||
       ((state_q == ChestWait3) && last_chan_q && !pipeline_busy));
   assign queue_pop = load;
@@ -570,7 +590,7 @@ module ykp_ul_chest
     end else begin
       if (cordic_done) slope_ready_q <= 1'b1;
       if (stats_done) est_ready_q <= 1'b1;
-      if (chan_group_pushed && smooth_group == last_group_q) last_chan_q <= 1'b1;
+      if (chan_group_pushed && chan_last_q) last_chan_q <= 1'b1;
       unique case (state_q)
         ChestRun1: if (pass_end) state_q <= ChestWait1;
         ChestWait1: if (slope_push) state_q <= ChestRun2;

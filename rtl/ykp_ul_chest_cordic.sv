@@ -20,8 +20,9 @@ module ykp_ul_chest_cordic
   localparam int unsigned AccW = 30;
   localparam int unsigned InW = 23;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CordicIdle,
+    CordicMeasure,
     CordicLoad,
     CordicIterate,
     CordicStore
@@ -30,18 +31,16 @@ module ykp_ul_chest_cordic
   state_e state_q;
   logic [LayerW-1:0] layer_q;
   logic [4:0] iteration_q;
-  logic signed [XW-1:0] x_q;
-  logic signed [XW-1:0] y_q;
-  logic signed [AccW-1:0] acc_q;
-  logic zero_q;
+  logic signed [AccW-1:0] angle_q;
+  logic signed [MaxLayers-1:0][XW-1:0] x_q;
+  logic signed [MaxLayers-1:0][XW-1:0] y_q;
+  logic signed [MaxLayers-1:0][AccW-1:0] acc_q;
+  logic [MaxLayers-1:0] zero_q;
 
-  // smallest shift that brings both parts into 23 bits
-  logic signed [CorrW-1:0] corr_i;
-  logic signed [CorrW-1:0] corr_q;
-  logic [5:0] norm_shift;
-
-  assign corr_i = corr[layer_q][0];
-  assign corr_q = corr[layer_q][1];
+  // smallest shift that brings both parts into 23 bits, found a cycle before the shift
+  logic signed [CorrW-1:0] corr_i_q;
+  logic signed [CorrW-1:0] corr_q_q;
+  logic [5:0] norm_shift_q;
 
   function automatic logic [5:0] needed_shift(input logic signed [CorrW-1:0] value);
     logic [5:0] result;
@@ -54,52 +53,24 @@ module ykp_ul_chest_cordic
     return result;
   endfunction
 
+  logic signed [CorrW-1:0] corr_i;
+  logic signed [CorrW-1:0] corr_q;
   logic [5:0] shift_i;
   logic [5:0] shift_q;
   logic signed [CorrW-1:0] norm_i;
   logic signed [CorrW-1:0] norm_q;
+  logic signed [AccW-1:0] half;
 
+  assign corr_i = corr[layer_q][0];
+  assign corr_q = corr[layer_q][1];
   assign shift_i = needed_shift(corr_i);
   assign shift_q = needed_shift(corr_q);
-  assign norm_shift = (shift_i > shift_q) ? shift_i : shift_q;
-  assign norm_i = corr_i >>> norm_shift;
-  assign norm_q = corr_q >>> norm_shift;
+  assign norm_i = corr_i_q >>> norm_shift_q;
+  assign norm_q = corr_q_q >>> norm_shift_q;
+  assign half = AccW'(half_turn(spacing));
 
   logic unused_norm;
   assign unused_norm = ^{norm_i[CorrW-1:XW], norm_q[CorrW-1:XW]};
-
-  // two iterations per cycle
-  function automatic logic signed [XW+XW+AccW-1:0] iterate(
-      input logic signed [XW-1:0] x, input logic signed [XW-1:0] y,
-      input logic signed [AccW-1:0] acc, input logic [4:0] index, input logic [2:0] factor);
-    logic signed [  XW-1:0] x_next;
-    logic signed [  XW-1:0] y_next;
-    logic signed [AccW-1:0] angle;
-    angle = AccW'(cordic_step(factor, index));
-    if (!y[XW-1]) begin
-      x_next = x + (y >>> index);
-      y_next = y - (x >>> index);
-      return {x_next, y_next, acc + angle};
-    end
-    x_next = x - (y >>> index);
-    y_next = y + (x >>> index);
-    return {x_next, y_next, acc - angle};
-  endfunction
-
-  logic signed [XW+XW+AccW-1:0] first_iteration;
-  logic signed [XW+XW+AccW-1:0] second_iteration;
-
-  assign first_iteration = iterate(x_q, y_q, acc_q, iteration_q, spacing);
-  assign second_iteration = iterate(
-      first_iteration[XW+XW+AccW-1-:XW],
-      first_iteration[XW+AccW-1-:XW],
-      first_iteration[AccW-1:0],
-      iteration_q + 5'd1,
-      spacing
-  );
-
-  logic signed [AccW-1:0] half;
-  assign half = AccW'(half_turn(spacing));
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
@@ -108,53 +79,82 @@ module ykp_ul_chest_cordic
     end else begin
       done <= 1'b0;
       unique case (state_q)
-        CordicIdle: if (start) state_q <= CordicLoad;
-        CordicLoad: state_q <= CordicIterate;
-        CordicIterate: if (iteration_q == 5'(CordicSteps - 2)) state_q <= CordicStore;
+        CordicIdle: if (start) state_q <= CordicMeasure;
+        CordicMeasure: state_q <= CordicLoad;
+        CordicLoad: begin
+          if (layer_q == LayerW'(layers - 1'b1)) state_q <= CordicIterate;
+          else state_q <= CordicMeasure;
+        end
+        CordicIterate: if (iteration_q == 5'(CordicSteps - 1)) state_q <= CordicStore;
         CordicStore: begin
-          if (layer_q == LayerW'(layers - 1'b1)) begin
-            state_q <= CordicIdle;
-            done <= 1'b1;
-          end else begin
-            state_q <= CordicLoad;
-          end
+          state_q <= CordicIdle;
+          done <= 1'b1;
         end
         default: state_q <= CordicIdle;
       endcase
     end
   end
 
+  // load one layer after the other, then iterate all layers together
   always_ff @(posedge clk) begin
     unique case (state_q)
       CordicIdle: begin
         layer_q <= '0;
-        if (start) step <= '0;
+        iteration_q <= '0;
+        angle_q <= AccW'(cordic_step(spacing, 5'd0));
+        if (start) begin
+          x_q <= '0;
+          y_q <= '0;
+          acc_q <= '0;
+          zero_q <= '1;
+        end
+      end
+      CordicMeasure: begin
+        corr_i_q <= corr_i;
+        corr_q_q <= corr_q;
+        norm_shift_q <= (shift_i > shift_q) ? shift_i : shift_q;
       end
       CordicLoad: begin
-        iteration_q <= '0;
-        zero_q <= (corr_i == '0) && (corr_q == '0);
+        layer_q <= layer_q + 1'b1;
+        zero_q[layer_q] <= (corr_i_q == '0) && (corr_q_q == '0);
         if (norm_i < 0) begin
-          x_q   <= -XW'(norm_i);
-          y_q   <= -XW'(norm_q);
-          acc_q <= corr_q[CorrW-1] ? -half : half;
+          x_q[layer_q]   <= -XW'(norm_i);
+          y_q[layer_q]   <= -XW'(norm_q);
+          acc_q[layer_q] <= corr_q_q[CorrW-1] ? -half : half;
         end else begin
-          x_q   <= XW'(norm_i);
-          y_q   <= XW'(norm_q);
-          acc_q <= '0;
+          x_q[layer_q]   <= XW'(norm_i);
+          y_q[layer_q]   <= XW'(norm_q);
+          acc_q[layer_q] <= '0;
         end
       end
       CordicIterate: begin
-        iteration_q <= iteration_q + 5'd2;
-        x_q <= second_iteration[XW+XW+AccW-1-:XW];
-        y_q <= second_iteration[XW+AccW-1-:XW];
-        acc_q <= second_iteration[AccW-1:0];
-      end
-      CordicStore: begin
-        layer_q <= layer_q + 1'b1;
-        step[layer_q] <= zero_q ? '0 : AngleW'((acc_q + AccW'(8)) >>> 4);
+        iteration_q <= iteration_q + 5'd1;
+        angle_q <= AccW'(cordic_step(spacing, iteration_q + 5'd1));
+        for (int l = 0; l < MaxLayers; l++) begin
+          if (!y_q[l][XW-1]) begin
+            x_q[l]   <= $signed(x_q[l]) + ($signed(y_q[l]) >>> iteration_q);
+            y_q[l]   <= $signed(y_q[l]) - ($signed(x_q[l]) >>> iteration_q);
+            acc_q[l] <= acc_q[l] + angle_q;
+          end else begin
+            x_q[l]   <= $signed(x_q[l]) - ($signed(y_q[l]) >>> iteration_q);
+            y_q[l]   <= $signed(y_q[l]) + ($signed(x_q[l]) >>> iteration_q);
+            acc_q[l] <= acc_q[l] - angle_q;
+          end
+        end
       end
       default: ;
     endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CordicIdle && start) begin
+      step <= '0;
+    end else if (state_q == CordicStore) begin
+      for (int l = 0; l < MaxLayers; l++) begin
+        step[l] <= (zero_q[l] || LayerCountW'(l) >= layers) ? '0 :
+            AngleW'(((acc_q[l]) + AccW'(8)) >>> 4);
+      end
+    end
   end
 
   assign busy = state_q != CordicIdle;

@@ -363,7 +363,7 @@ module ykp_ul_chest_front
     endcase
   endfunction
 
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][PW-1:0] group_value;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_value;
   logic fallback_head;
   logic fallback_tail;
 
@@ -386,15 +386,14 @@ module ykp_ul_chest_front
           end else begin
             total = second_q[l][a][c] - (mid <<< 1) + old;
           end
-          total = total + (SumW'(1) <<< shift);
-          group_value[l][a][c] = PW'(total >>> (shift + 3'd1));
+          group_value[l][a][c] = total;
         end
       end
     end
   end
 
   // one layer per cycle
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][PW-1:0] snap_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] snap_q;
   logic [1:0] snap_pass_q;
   logic [ScW-1:0] snap_group_q;
   logic [1:0] emit_layer_q;
@@ -440,7 +439,12 @@ module ykp_ul_chest_front
     out_group <= snap_group_q;
     out_layer <= emit_layer_q;
     out_last  <= (snap_group_q == last_group) && (emit_left_q == 3'd1);
-    out_value <= snap_q[emit_layer_q];
+    for (int a = 0; a < NumAntennas; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        out_value[a][c] <=
+            PW'(($signed(snap_q[emit_layer_q][a][c]) + (SumW'(1) <<< shift)) >>> (shift + 3'd1));
+      end
+    end
   end
 
   assign busy = (valid_q != '0) || pending_q || (emit_left_q != '0) || out_valid;

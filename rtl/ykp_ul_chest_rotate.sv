@@ -204,24 +204,62 @@ module ykp_ul_chest_rotate
     end
   end
 
+  // the 48-bit sums are split at bit 24 with the carry taken one cycle later
+  localparam int unsigned HalfW = CorrW / 2;
+  logic signed [MaxLayers-1:0][1:0][HalfW-1:0] corr_low_q;
+  logic signed [MaxLayers-1:0][1:0][HalfW-1:0] corr_high_q;
+  logic [1:0] carry_q;
+  logic signed [1:0][HalfW-1:0] upper_q;
+  logic add_q;
+  logic [LayerW-1:0] add_layer_q;
+  logic last_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear || kill) begin
-      corr <= '0;
-    end else if (valid_q[6] && tag_q[6].correlate && tag_q[6].use_previous) begin
-      for (int c = 0; c < 2; c++) begin
-        corr[tag_q[6].layer][c] <= corr[tag_q[6].layer][c] + CorrW'($signed(antenna_sum_q[c]));
+      corr_low_q <= '0;
+      corr_high_q <= '0;
+      add_q <= 1'b0;
+      carry_q <= '0;
+    end else begin
+      add_q <= valid_q[6] && tag_q[6].correlate && tag_q[6].use_previous;
+      add_layer_q <= tag_q[6].layer;
+      if (valid_q[6] && tag_q[6].correlate && tag_q[6].use_previous) begin
+        for (int c = 0; c < 2; c++) begin
+          logic [HalfW:0] low_sum;
+          low_sum = {1'b0, corr_low_q[tag_q[6].layer][c]} + {1'b0, antenna_sum_q[c][HalfW-1:0]};
+          corr_low_q[tag_q[6].layer][c] <= low_sum[HalfW-1:0];
+          carry_q[c] <= low_sum[HalfW];
+          upper_q[c] <= HalfW'($signed(antenna_sum_q[c]) >>> HalfW);
+        end
+      end
+      if (add_q) begin
+        for (int c = 0; c < 2; c++) begin
+          corr_high_q[add_layer_q][c] <= corr_high_q[add_layer_q][c] + upper_q[c] +
+              HalfW'(carry_q[c]);
+        end
       end
     end
   end
 
+  always_comb begin
+    for (int l = 0; l < MaxLayers; l++) begin
+      for (int c = 0; c < 2; c++) corr[l][c] = {corr_high_q[l][c], corr_low_q[l][c]};
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || kill) corr_done <= 1'b0;
-    else corr_done <= valid_q[6] && tag_q[6].correlate && tag_q[6].last;
+    if (!rst_n || kill) begin
+      last_q <= 1'b0;
+      corr_done <= 1'b0;
+    end else begin
+      last_q <= valid_q[6] && tag_q[6].correlate && tag_q[6].last;
+      corr_done <= last_q;
+    end
   end
 
   logic unused_layers;
   assign unused_layers = ^layers;
 
-  assign busy = (valid_q != '0) || out_valid || corr_done;
+  assign busy = (valid_q != '0) || out_valid || last_q || corr_done;
 
 endmodule

@@ -218,25 +218,45 @@ module ykp_ul_chest_stats
     else if (finish_q) busy_div_q <= 1'b0;
   end
 
-  // floor, scale and sigma
-  logic [QuotW-1:0] floored;
-  logic [QuotW-1:0] strongest;
-  logic [5:0] length;
-  logic signed [ScaleW-1:0] scale_now;
-  logic signed [ScaleW:0] exponent;
+  // floor, scale and sigma, over three cycles
+  function automatic logic [QuotW-1:0] largest(input logic [MaxLayers-1:0][QuotW-1:0] values);
+    logic [QuotW-1:0] result;
+    result = '0;
+    for (int l = 0; l < MaxLayers; l++) if (values[l] > result) result = values[l];
+    return result;
+  endfunction
 
-  always_comb begin
-    floored   = (noise_hold_q > QuotW'(noise_floor)) ? noise_hold_q : QuotW'(noise_floor);
-    strongest = '0;
-    for (int l = 0; l < MaxLayers; l++) begin
-      if (power_hold_q[l] > strongest) strongest = power_hold_q[l];
+  logic [QuotW-1:0] floored_q;
+  logic [QuotW-1:0] strongest_q;
+  logic [1:0] step_q;
+  logic signed [ScaleW-1:0] scale_q;
+  logic signed [ScaleW:0] exponent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) step_q <= '0;
+    else step_q <= {step_q[0], finish_q};
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_q) begin
+      floored_q   <= (noise_hold_q > QuotW'(noise_floor)) ? noise_hold_q : QuotW'(noise_floor);
+      strongest_q <= largest(power_hold_q);
     end
-    length = '0;
-    for (int b = 0; b < QuotW; b++) begin
-      if (strongest[b]) length = 6'(b + 1);
+  end
+
+
+  always_ff @(posedge clk) begin
+    if (step_q[0]) begin
+      logic [5:0] length;
+      length = '0;
+      for (int b = 0; b < QuotW; b++) begin
+        if (strongest_q[b]) length = 6'(b + 1);
+      end
+      scale_q <= ScaleW'(($signed({1'b0, length}) - 7'sd31) >>> 1);
+      exponent_q <= (ScaleW + 1)'(8) + (ScaleW + 1)'(ScaleW'(($signed(
+          {1'b0, length}
+      ) - 7'sd31) >>> 1) <<< 1);
     end
-    scale_now = ScaleW'(($signed({1'b0, length}) - 7'sd31) >>> 1);
-    exponent  = (ScaleW + 1)'(8) + (ScaleW + 1)'(scale_now <<< 1);
   end
 
   function automatic logic [SigmaW-1:0] to_sigma(input logic [QuotW-1:0] value,
@@ -260,18 +280,18 @@ module ykp_ul_chest_stats
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) done <= 1'b0;
-    else done <= finish_q;
+    else done <= step_q[1];
   end
 
   always_ff @(posedge clk) begin
-    if (finish_q) begin
-      noise <= clamp32(floored);
+    if (step_q[1]) begin
+      noise <= clamp32(floored_q);
       for (int l = 0; l < MaxLayers; l++) power[l] <= clamp32(power_hold_q[l]);
-      scale <= scale_now;
-      sigma <= to_sigma(floored, exponent);
+      scale <= scale_q;
+      sigma <= to_sigma(floored_q, exponent_q);
     end
   end
 
-  assign busy = (valid_q != '0) || divide_q || busy_div_q || finish_q || done;
+  assign busy = (valid_q != '0) || divide_q || busy_div_q || finish_q || (step_q != '0) || done;
 
 endmodule

@@ -202,7 +202,7 @@ For every layer the correlation of neighbouring groups is accumulated exactly (4
 
 C_l = Σ_{g = 1}^{N_g − 1} Σ_{a = 0}^{3} P_l,a(g)·conj(P_l,a(g − 1))
 
-Fallback groups take part like inner ones. At the end of the pass the angle of C_l is found by a CORDIC in vectoring mode that accumulates the angle per subcarrier, θ_l/G, directly.
+Fallback groups take part like inner ones. At the end of the pass the angle of C_l is found by a CORDIC in vectoring mode that accumulates the angle per subcarrier, θ_l/G, directly. The steps below are the same for every layer.
 
 1. Normalization. n is the smallest n ≥ 0 for which C_l,I >>> n and C_l,Q >>> n both lie in −2^22 to 2^22 − 1. x = C_l,I >>> n and y = C_l,Q >>> n. If x and y are both zero, step_l = 0 and the remaining steps are skipped.
 2. Half-plane. If x < 0, x and y are negated and the angle register A starts at +H_G when the original y is 0 or more and at −H_G otherwise. Else A starts at 0. H_G = round(2^27/G).
@@ -365,7 +365,7 @@ The method's own approximations, which the floating-point model of the same meth
 Fixed cost
 ----------
 
-The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains and the CORDIC takes 13 cycles per layer. After pass 2 the smoothing window passes the last h groups (h·L cycles), the squares drain and the division takes 20 cycles. After pass 3 the window passes the last groups again before the next item starts. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
+The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC loads the layers one after the other (two cycles each) and then runs its 22 iterations on all layers together, one iteration per cycle. After pass 2 the smoothing window passes the last h groups (h·L cycles), the squares drain, the division takes 20 cycles and the floor, scale and sigma take three more. After pass 3 the window passes the last groups again before the next item starts. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
 
 .. list-table::
    :header-rows: 1
@@ -374,11 +374,11 @@ The waits at the ends of the passes are the unit's per-item fixed cost. After pa
      - L = 1
      - L = 4
    * - after pass 1
-     - 32
-     - 75
+     - 45
+     - 54 to 55
    * - after pass 2
-     - 53 to 59
-     - 59 to 84
+     - 55 to 61
+     - 61 to 86
    * - after pass 3
      - 27 to 33
      - 33 to 58
