@@ -265,6 +265,7 @@ def estimate(item, dmrs, ref):
                     values.append(sat(rnd(y, shift) if shift >= 1 else y << (-shift), 16))
                 beat[a][l] = tuple(values)
         chan.append({"chan": beat, "first": g == 0, "last": g == groups - 1})
-    slope = {"start": [starts[l] if l < layers else 0 for l in range(4)],
-             "step": [steps[l] if l < layers else 0 for l in range(4)]}
+    # the slope beat carries the turn that takes the slope off the equalized data
+    slope = {"start": [wrap(-starts[l], 24) if l < layers else 0 for l in range(4)],
+             "step": [wrap(-steps[l], 24) if l < layers else 0 for l in range(4)]}
     return {"slope": slope, "est": est, "chan": chan, "sigma": sigma, "scale": scale}
