@@ -177,3 +177,44 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - Not shared: each halfband stage keeps its constant multipliers, with the products split into partial products over two stages. The front-end section states the reason.
      - synthesis of the front end (``make synth TOP=ykp_fe``)
+
+Uplink equalizer
+----------------
+
+The plan of the uplink channel estimator and MIMO equalizer was reviewed before its design work by one reviewer who had no part in it, who worked cases through it with small numerical models and recomputed its budgets. Each row gives the failing case, the fix that the design carries and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - UL-01
+     - The slope put back relative to each group's own centre. One layer, 16 resource blocks, G = 2, a flat channel with a 0.5 µs offset and no noise: group g stays turned by θ·g (513 degrees at group 95), and the output EVM is +2.8 dB instead of about −71 dB. At G = 1 nothing is put back at all, and a test at zero offset cannot see it.
+     - high
+     - Each layer's output is turned by θ(k − c0)/G, with k counted from the allocation's first subcarrier across chunks and c0 the centre of group 0. The sign of that turn takes the slope off the equalized data, because passes 2 and 3 took it out of the channel only.
+     - top-level test ``ul_delay_every_g`` (noiseless delays at every G, every output word against the fixed-point model); EVM at 0.5 µs in ``make accuracy-ul``
+   * - UL-02
+     - Despreading by a plain sum over G subcarriers leaks between layers once the channel is tilted. Two MU-MIMO UEs 20 dB apart (shifts 0 and 3, G = 4, the strong UE at 0.5 µs) leave the weak UE's channel error at −10.5 dB, and four layers at a common 0.5 µs have a −24 dB floor.
+     - medium-high
+     - Triangular despreading window of 2G − 1 subcarriers, with the plain sum only where the window would leave the allocation. The separation targets are measured against the true channel.
+     - top-level tests ``ul_separation_4layers`` and ``ul_separation_mu`` (bit-exact against the fixed-point model); the separation figures against the true channel in ``make accuracy-ul``
+   * - UL-03
+     - Shortening flagged per descriptor, though it is decided per UE. With the cell's sounding band on resource blocks 26 to 73, a UE on 30 to 41 must lose its last symbol and a UE on 80 to 91 must not.
+     - medium
+     - A shortening bit in each allocation record, and each allocation's output laid out to match.
+     - top-level test ``ul_shortened`` (a shortened and an unshortened allocation in one subframe)
+   * - UL-04
+     - Bursts cross 4 KB boundaries, which AXI4 forbids. A 4 KB-aligned output buffer at 100 resource blocks puts chunk 21's 12-beat burst on bytes 4,032 to 4,223, and no alignment avoids it, because 192 does not divide 4,096.
+     - medium
+     - The reader and the writer split every burst at 4 KB, and credits and responses are counted per piece. The memory model's protocol checker refuses a burst across 4 KB.
+     - top-level tests ``ul_cross4k`` and ``ulslow_cross4k`` (buffers placed so that bursts straddle 4 KB); the protocol checker in every uplink test; unit tests ``unit_ul_rd`` and ``unit_ul_wr``
+   * - UL-05
+     - With the DMRS one chunk ahead of the data in pass 3, the data of every chunk waits behind about seven groups of weight work and stalls the reads, so a full-band item takes 12,900 to 15,300 cycles instead of 10,800.
+     - medium
+     - DMRS two chunks ahead of the data, a weight buffer of three chunks, a weight-unit latency bounded at 200 cycles and a per-item fixed cost that is measured.
+     - per-item cost tests ``ulcost_tb_full_band`` and ``ulcost_tb_small_items``, which fail today (listed in the known issues); the throughput cases (a) and (b) are not built yet
+
