@@ -202,6 +202,10 @@ module ykp_ul_ref
     end
   end
 
+  // codes past the list belong to longer items, which do not use them
+  logic [PhaseCodeW-1:0] phase_code;
+  assign phase_code = (k_q < ScW'(PhaseListLen)) ? list_q[k_q[4:0]] : '0;
+
   // phase as a fraction of a turn
   logic signed [ProductW-1:0] product;
 
@@ -226,8 +230,7 @@ module ykp_ul_ref
 
   always_ff @(posedge clk) begin
     side_q <= {
-      side_q[Stages-1:1],
-      side_t'{cell_id: cell_q, last: pass_end, zc: zc_q, code: list_q[k_q[4:0]]}
+      side_q[Stages-1:1], side_t'{cell_id: cell_q, last: pass_end, zc: zc_q, code: phase_code}
     };
   end
 
