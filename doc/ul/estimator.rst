@@ -393,7 +393,7 @@ While ``ctl.abort[c]`` is high, waiting items of cell c are dropped, an item of 
 Resources
 ---------
 
-Multipliers: 16 of 16 × 16 bits (least squares, two stages), 16 of 18 × 18 bits shared by the pass 1 correlation and the slope removal, 8 of 22 × 17 bits for the smoothing, and 16 of 19 × 19 bits for the residual and power squares (all three stages). Two RAMs of 64 words of 144 bits hold the last 16 groups of X for the smoothing window and for the centre of the residual, and one RAM of 64 words of 128 bits is the chan buffer (16 groups of 4 layers), 26,624 bits in all. The two chan output registers hold 512 bits each, and the slope and est FIFOs two entries each.
+Multipliers: 16 of 16 × 16 bits (least squares, two stages), 16 of 18 × 18 bits shared by the pass 1 correlation and the slope removal, 8 of 22 × 17 bits for the smoothing, 8 of 19 × 19 bits for the residual squares and 8 of 18 × 18 bits for the power squares (all three stages). The slope removal holds two copies of the reference generator's sine table. Two RAMs of 64 words of 144 bits hold the last 16 groups of X for the smoothing window and for the centre of the residual, and one RAM of 64 words of 128 bits is the chan buffer (16 groups of 4 layers), 26,624 bits in all. The two chan output registers hold 512 bits each, and the slope and est FIFOs two entries each.
 
 Checks
 ------
