@@ -24,6 +24,7 @@ module ykp_ul_chest_chk
 
   logic [NumCells-1:0][5:0] abort_cycles_q;
   logic open_q;
+  cell_t open_cell_q;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumCells; c++) begin
@@ -34,8 +35,11 @@ module ykp_ul_chest_chk
 
   // chan beats of an item run from first to last
   always_ff @(posedge clk) begin
-    if (!rst_n || ctl.abort != '0) open_q <= 1'b0;
+    // an abort of the other cell leaves the open item running
+    if (!rst_n || ctl.abort[open_cell_q]) open_q <= 1'b0;
     else if (chan.valid && chan.ready) open_q <= !chan.last;
+    if (!rst_n) open_cell_q <= '0;
+    else if (chan.valid && chan.ready) open_cell_q <= chan.cell_id;
   end
 
   // handshakes
@@ -79,7 +83,7 @@ module ykp_ul_chest_chk
   else $error("est beat dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      chan.valid && chan.ready && ctl.abort == '0 |-> chan.first == !open_q)
+      chan.valid && chan.ready && !ctl.abort[chan.cell_id] |-> chan.first == !open_q)
   else $error("chan beats of an item out of order");
 
   // inputs belong to the item and pass in progress
