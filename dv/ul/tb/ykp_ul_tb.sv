@@ -1133,6 +1133,29 @@ module ykp_ul_tb;
     expect_reset_values(" after the second reset");
   endtask
 
+  // channel estimate probe: every chan beat that the weight unit takes, written to the file that
+  // +chan_probe names as cell, first, last, sigma, scale and chan[a][l] (Q and I) for a = 0..3, l = 0..3
+  int chan_fd;
+  string chan_path;
+
+  initial begin
+    chan_fd = 0;
+    if ($value$plusargs("chan_probe=%s", chan_path)) chan_fd = $fopen(chan_path, "w");
+  end
+
+  always @(posedge clk) begin
+    if (chan_fd != 0 && rst_n && u_dut.channel.valid && u_dut.channel.ready) begin
+      string line;
+      line = $sformatf("%0d %0d %0d %06x %0d", u_dut.channel.cell_id, u_dut.channel.first,
+                       u_dut.channel.last, u_dut.channel.sigma, $signed(u_dut.channel.scale));
+      for (int a = 0; a < 4; a++) begin
+        for (int l = 0; l < 4; l++) line = {line, $sformatf(" %08x", u_dut.channel.chan[a][l])};
+      end
+      $fdisplay(chan_fd, "%s", line);
+      $fflush(chan_fd);
+    end
+  end
+
   // main
   initial begin
     int unsigned ready_percent;
