@@ -10,7 +10,7 @@ BUILD := build
 PYTHON ?= python3
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-block pnr-layout gate-level mutants accuracy coverage formal clean
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-block pnr-layout gate-level mutants accuracy accuracy-ul coverage formal clean
 
 all: lint test elab
 
@@ -123,6 +123,12 @@ $(RESULTS)/ulvl_%.run:
 accuracy:
 	@$(tools_check) || { echo "simulator missing"; exit 1; }
 	$(PYTHON) dv/accuracy.py --seed 1 --jobs $(JOBS) --sim-cmd "$(call sim_run,dv/tb/tb.f,tb,{seed},)"
+
+# uplink accuracy, EVM and separation: generated allocations through the block in the simulator against
+# the floating-point model, fixed seeds, outside CI
+accuracy-ul:
+	@$(tools_check) || { echo "simulator missing"; exit 1; }
+	$(PYTHON) dv/ul/accuracy_ul.py --seed 1 --jobs $(JOBS) --sim-cmd "$(call UL_SIM,{seed})"
 
 # mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
