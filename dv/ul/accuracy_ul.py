@@ -185,6 +185,23 @@ def probe_error_db(item, probe_item, est, true_channel):
     return db(error / np.mean(np.abs(truth) ** 2, axis=(1, 2)))
 
 
+def without_sigma_limit(item, est, grid, exact, truth, floor):
+    """Gain and SINR differences of the fixed-point model from the floating-point model when sigma is
+    given to the weight unit without its 24-bit limit, to tell the limit's share of a miss."""
+    layers = item["layers"]
+    exponent = 8 + 2 * est["scale"]
+    noise = max(est["noise40"], int(floor))
+    sigma = int(fixed.rnd(noise, exponent)) if exponent >= 1 else noise << -exponent
+    chan = (est["chan"][0][:, :, :layers], est["chan"][1][:, :, :layers])
+    weights = fixed.mmse(chan, sigma, est["scale"], layers)
+    _, data = gen.item_samples(grid, item, complex_values=False)
+    out = fixed.equalize(item, weights, est["start"], est["step"], data)
+    out = (out[0] + 1j * out[1]) / 4096.0
+    return {"sigma_ratio_db": float(db(sigma / SIGMA_FULL)),
+            "gain": (np.array(weights["gain"][:layers]) / 32768.0 - exact["gain"]).tolist(),
+            "sinr": (model.sinr_db(out, truth["sent"]) - model.sinr_db(exact["out"], truth["sent"])).tolist()}
+
+
 def measure(case_path, outdir):
     """Per-item figures of the block and both models for every valid item of a batch."""
     case = gen.place(common.load_case(case_path))
@@ -233,6 +250,13 @@ def measure(case_path, outdir):
 
                 out = block_outputs(dump, regions, item, cell["cell"], number)
                 gain = np.array(record["gain"][:layers]) / 32768.0
+                unsaturated = None
+                if est["sigma"] == SIGMA_FULL:
+                    # a failed diagnosis is reported with the miss, never taken as a figure
+                    try:
+                        unsaturated = without_sigma_limit(item, est, grid, exact, truth, floor)
+                    except (ArithmeticError, ValueError) as error:
+                        unsaturated = {"error": str(error)}
                 results.append({
                     "label": label, "layers": layers, "snr": desc["snr_db"], "level": case["level"],
                     "sinr_block": model.sinr_db(out, truth["sent"]).tolist(),
@@ -246,7 +270,7 @@ def measure(case_path, outdir):
                     "evm_float": model.evm_db(exact["out"], truth["qam"], exact["gain"]).tolist(),
                     "est_block": probe_error_db(item, probe_item, est, truth["channel"]).tolist(),
                     "est_float": model.estimate_error_db(item, exact["est"], truth["channel"]).tolist(),
-                    "probe_equal": bool(probe_equal)})
+                    "probe_equal": bool(probe_equal), "unsaturated": unsaturated})
         if probed:
             problems.append(f"cell {cell['cell']}: {len(probed)} probed items more than valid items")
     return results, problems
@@ -324,6 +348,18 @@ def accuracy_figures(checks, items, drawn):
             print(f"noise miss: {entry['label']}: block minus float {entry['noise_db']:+.3f} dB (float noise "
                   f"{entry['noise_raw_db']:.1f} dB LSB^2, sigma saturated {entry['sigma_full']}, level "
                   f"{entry['level']:.0f})")
+    for entry in items:
+        if entry["unsaturated"] is None or not any(abs(value) > GAIN_TARGET for value in entry["gain"]) and \
+                not any(abs(a - b) > SINR_TARGET_DB for a, b in zip(entry["sinr_block"], entry["sinr_float"])):
+            continue
+        diagnosis = entry["unsaturated"]
+        if "error" in diagnosis:
+            print(f"sigma limit: {entry['label']}: the fixed-point model without the limit failed: {diagnosis['error']}")
+            continue
+        print(f"sigma limit: {entry['label']}: sigma needed {diagnosis['sigma_ratio_db']:+.1f} dB above 2^24 - 1; "
+              f"without the limit the fixed-point model's gain differs by "
+              f"{' '.join(f'{value:+.4f}' for value in diagnosis['gain'])} and its SINR by "
+              f"{' '.join(f'{value:+.3f}' for value in diagnosis['sinr'])} dB from the floating-point model")
     saturated = sum(entry["sigma_full"] for entry in items)
     print(f"items run: {len(items)} of the {drawn} allocations drawn (two slots each), "
           f"{saturated} with sigma at 2^24 - 1")
