@@ -226,7 +226,7 @@ def measure(case_path, outdir):
                 item = common.item_params(desc, alloc_index, slot)
                 label = (f"cell {cell['cell']} descriptor {number} allocation {alloc_index} slot {slot} "
                          f"({item['num_rb']} RB, L {item['layers']}, G {item['spacing']}, S {item['smooth']}, "
-                         f"SNR {desc['snr_db'] if desc['snr_db'] is not None else 'none'})")
+                         f"SNR {'none' if desc['snr_db'] is None else format(desc['snr_db'], '.1f')} dB)")
                 key = (cell["cell"], desc["tag"], alloc_index, slot)
                 record = items.get(key)
                 probe_item = probed.pop(0) if probed else None
@@ -372,7 +372,8 @@ def accuracy_figures(checks, items, drawn):
         count = len(values)
         accuracy.figure(checks, f"{name} within {target} of the floating-point model",
                         f"{count - misses[misses_key]} of {count} ({misses[misses_key]} misses)",
-                        count > 0 and misses[misses_key] == 0, f"every item and layer, {target}")
+                        count > 0 and misses[misses_key] == 0,
+                        f"{'every item' if misses_key == 'noise' else 'every item and layer'}, {target}")
 
     # where the misses come from
     for label, chosen in (("sigma saturated", [entry for entry in items if entry["sigma_full"]]),
