@@ -131,12 +131,14 @@ MUTANT_JOBS ?= $(shell expr $$(nproc) / 2)
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
-# synth: synthesis and timing estimate at the slow corner, of the whole block or of one unit (TOP=ykp_fe)
+# synth: synthesis and timing estimate at the slow corner, of either block or of one unit (TOP=ykp_fe,
+# TOP=ykp_ul_top, TOP=ykp_ul_host); an uplink top takes the uplink file list
 TOP ?= ykp_top
+SYNTH_LIST = $(if $(filter ykp_ul_%,$(TOP)),$(UL_RTL_LIST),$(RTL_LIST))
 
 synth:
 	@mkdir -p $(BUILD)/synth/$(TOP)
-	$(call synth_run,$(TOP),$(RTL_LIST),syn/ykp.sdc,$(BUILD)/synth/$(TOP))
+	$(call synth_run,$(TOP),$(SYNTH_LIST),syn/ykp.sdc,$(BUILD)/synth/$(TOP))
 
 # pnr: each unit synthesized, placed and routed at the slow and fast corners and its routed netlist
 # proved equal to its RTL; beside them the synthesized block through one top-level test and a reset
