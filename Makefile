@@ -217,6 +217,7 @@ coverage:
 
 # formal: the SymbiYosys harnesses, work folders under build/formal
 FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves ykp_host_abort ykp_fft_feed_shift
+UL_FORMAL_HARNESSES := ykp_ul_sched_deficit
 
 formal:
-	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby)
+	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby) $(UL_FORMAL_HARNESSES:%=formal/%.sby)
