@@ -211,9 +211,21 @@ COVERAGE_TESTS = $(foreach t,$(TOP_TESTS),--top "top_$(t)=$(t) --seed $(SEED)") 
 	$(foreach t,$(TOP_RESET_TESTS),--top "reset_$(t)=$(t) --seed 3 --tag _reset --plusarg +reset_after=161700") \
 	$(foreach t,$(VERILATOR_TESTS),--top "vl_$(t)=$(t) --seed 2")
 
+UL_COVERAGE_TESTS = $(foreach t,$(UL_TOP_TESTS),--top "$(t)=$(t) --seed $(SEED)") \
+	$(foreach t,$(UL_SLOW_TESTS),--top "$(t:ul_%=ulslow_%)=$(t) --seed 5 --tag _slow --plusarg +axi_latency=1000 \
+		--plusarg +axi_ready=30 --plusarg +axi_valid=40 --plusarg +cycles_percent=300") \
+	$(foreach t,$(UL_RESET_TESTS),--top "$(t:ul_%=ulreset_%)=$(t) --seed 3 --tag _reset --plusarg +reset_after=6000") \
+	$(foreach t,$(UL_VERILATOR_TESTS),--top "$(t:ul_%=ulvl_%)=$(t) --seed 2") \
+	$(foreach t,$(UL_COST_TESTS),--top "$(t:ul_%=ulcost_%)=$(t) --seed 4 --tag _cost --fixed-cost --plusarg +axi_latency=100 \
+		--plusarg +axi_ready=100 --plusarg +axi_valid=100 --plusarg +axi_interleave=0")
 
+# both blocks run, and the target fails if either does
 coverage:
-	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS)
+	@status=0; \
+	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS) || status=1; \
+	$(PYTHON) dv/coverage.py --block ul --jobs $(JOBS) --unit-seed $(SEED) $(UL_UNIT_TESTS:%=--unit %) \
+		$(UL_COVERAGE_TESTS) || status=1; \
+	exit $$status
 
 # formal: the SymbiYosys harnesses, work folders under build/formal
 FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves ykp_host_abort ykp_fft_feed_shift

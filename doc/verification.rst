@@ -163,7 +163,7 @@ Mutants
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage.py``, which reruns every test of the Makefile's lists under Verilator built with line and user coverage: the unit testbenches with the run's seed and the top-level tests with their own seeds and plusargs. The databases are merged with ``verilator_coverage`` into ``build/cov/merged.dat``, and an annotated copy of each source is written to ``build/cov/annotate``. The figures are taken over the files of ``rtl/ykp.f`` and merged over instances and parameter sets, so checkers and testbench code are not counted.
+``make coverage`` runs ``dv/coverage.py`` once for each block and fails if either run fails. The uplink run (``--block ul``) is described in ``dv/ul/README.rst``. For the preamble detector the script reruns every test of the Makefile's lists under Verilator built with line and user coverage: the unit testbenches with the run's seed and the top-level tests with their own seeds and plusargs. The databases are merged with ``verilator_coverage`` into ``build/cov/merged.dat``, and an annotated copy of each source is written to ``build/cov/annotate``. The figures are taken over the files of ``rtl/ykp.f`` and merged over instances and parameter sets, so checkers and testbench code are not counted.
 
 A source line is covered when a block that contains it has run. Every other point that Verilator places (each arm of an ``if``, including the implicit ``else``, each ``case`` item and each arm of ``?:``) is a branch, covered when taken. Lines and branches must each reach 90 % over the RTL. Exclusions are listed in ``dv/coverage_waivers.txt``, each with its reason. An exclusion names a line of an RTL file by text that occurs on that line only, and it removes the points that start on that line together with the lines of their bodies. The target prints the figures of every file and the totals against their targets, and it fails when a figure is below target, a cover point below is missed, a test fails (unless it is a listed known issue), a test leaves no database, or an exclusion does not match exactly one line.
 
@@ -206,7 +206,7 @@ The capture window and the budget expiry are estimated from the antenna-0 marker
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal.py`` on the five SymbiYosys harnesses of ``formal/``. The properties of ``ykp_sched_deficit`` and ``ykp_rpt_seq`` are given in the scheduler document, and those of the other three below. Each harness runs from ``formal/`` with its work folders at ``build/formal/NAME_TASK``. The script prints each task's result with its depth, or ``proved`` for an unbounded proof, and its run time. It fails unless every task passed, so an undecided proof fails the target.
+``make formal`` runs ``dv/formal.py`` on the five SymbiYosys harnesses of ``formal/`` listed below and on those of the uplink block (``UL_FORMAL_HARNESSES`` in the Makefile, so far ``ykp_ul_sched_deficit``, whose properties the uplink scheduler document gives). The properties of ``ykp_sched_deficit`` and ``ykp_rpt_seq`` are given in the scheduler document, and those of the other three below. Each harness runs from ``formal/`` with its work folders at ``build/formal/NAME_TASK``. The script prints each task's result with its depth, or ``proved`` for an unbounded proof, and its run time. It fails unless every task passed, so an undecided proof fails the target.
 
 The units around each harness are free inputs, constrained only by what the specification promises of them. A signal that a harness cuts (replaces by a free input) can only add behaviour, so a proof with the cut also holds without it.
 
@@ -263,3 +263,5 @@ Results
      - lines 4,949 of 4,994 (99.10 %), branches 3,360 of 3,412 (98.48 %), no exclusions; 25 of 25 cover points hit; 253 s on 8 cores
    * - ``make formal``, harnesses run in batches of at most two on 8 shared cores
      - ``ykp_sched_deficit`` proved (PDR, 26 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 20 (170 s), task ``cover`` reached all 5 cover statements within depth 32 (377 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` proved (PDR, 137 s), 6 of 6 cover statements within depth 40 (139 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40
+   * - ``dv/formal.py formal/ykp_ul_sched_deficit.sby``, the uplink harness of ``make formal`` run alone on 8 shared cores
+     - ``ykp_ul_sched_deficit`` proved (PDR, unbounded, 39 s)

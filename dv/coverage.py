@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Line and branch coverage of the RTL and the test plan's cover points, all tests under Verilator.
 
-python3 dv/coverage.py [--jobs N] [--unit-seed S] [--unit UNIT ...] [--top NAME=ARGS ...] [--report-only]
+python3 dv/coverage.py [--block det|ul] [--jobs N] [--unit-seed S] [--unit UNIT ...] [--top NAME=ARGS ...]
+                       [--report-only]
 
-NAME is the result name of a top-level test (top_regs, reset_long_one_root) and ARGS the arguments
-of dv/run_case.py for it, test first.
+NAME is the result name of a top-level test (top_regs, reset_long_one_root, ulslow_tb_mixed) and
+ARGS the arguments of the block's runner for it, test first: dv/run_case.py for the preamble
+detector (det) and dv/ul/run_ul.py for the uplink equalizer (ul).
 """
 
 import argparse
@@ -18,12 +20,53 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-OUT = os.path.join("build", "cov")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 TEST_TIMEOUT = 3600
-COVER_FILE = os.path.join("dv", "tb", "ykp_tb_cover.sv")
-WAIVER_FILE = os.path.join("dv", "coverage_waivers.txt")
+
+# testbench, file lists, waivers, cover points and runner of each block; the lists besides the
+# testbench's own decide when its build is stale. The figures are taken over the files of the RTL list
+# that start with the prefix, so the wrappers that the uplink shares with the detector count once,
+# in the detector's figures.
+BLOCKS = {
+    "det": {
+        "out": os.path.join("build", "cov"),
+        "tb_list": os.path.join("dv", "tb", "tb.f"),
+        "top": "tb",
+        "lists": [os.path.join("dv", "tb", "tb_files.f"), os.path.join("rtl", "ykp_chk.f")],
+        "rtl_list": os.path.join("rtl", "ykp.f"),
+        "rtl_prefix": "",
+        "waivers": os.path.join("dv", "coverage_waivers.txt"),
+        "cover": os.path.join("dv", "tb", "ykp_tb_cover.sv"),
+        "runner": os.path.join("dv", "run_case.py"),
+    },
+    "ul": {
+        "out": os.path.join("build", "cov", "ul"),
+        "tb_list": os.path.join("dv", "ul", "tb", "tb.f"),
+        "top": "ykp_ul_tb",
+        "lists": [os.path.join("dv", "ul", "tb", "tb_files.f"), os.path.join("rtl", "ykp_ul_chk.f")],
+        "rtl_list": os.path.join("rtl", "ykp_ul.f"),
+        "rtl_prefix": os.path.join("rtl", "ykp_ul_"),
+        "waivers": os.path.join("dv", "ul", "coverage_waivers.txt"),
+        "cover": os.path.join("dv", "ul", "tb", "ykp_ul_tb_cover.sv"),
+        "runner": os.path.join("dv", "ul", "run_ul.py"),
+    },
+}
+OUT = BLOCKS["det"]["out"]
+COVER_FILE = BLOCKS["det"]["cover"]
+WAIVER_FILE = BLOCKS["det"]["waivers"]
+BLOCK = BLOCKS["det"]
+
+
+def select(name):
+    """Point the module's settings at one block."""
+    global OUT, COVER_FILE, WAIVER_FILE, BLOCK
+    BLOCK = BLOCKS[name]
+    OUT = BLOCK["out"]
+    COVER_FILE = BLOCK["cover"]
+    WAIVER_FILE = BLOCK["waivers"]
+
+
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 TOP_BUILD = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "--x-initial", "unique", "--x-assign", "unique", "--output-split-cfuncs", "3000"] + COVER_FLAGS
@@ -78,12 +121,11 @@ def top_build(jobs):
     """Coverage build of the top-level testbench, kept while its sources and command are unchanged."""
     builddir = os.path.join(OUT, "tb")
     binary = os.path.join(builddir, "tb_sim")
-    command = TOP_BUILD + ["-j", str(jobs), "-MAKEFLAGS", "-f large.mk", "--top-module", "tb",
-                           "-f", os.path.join("dv", "tb", "tb.f"), "-Mdir", builddir, "-o", "tb_sim"]
+    command = TOP_BUILD + ["-j", str(jobs), "-MAKEFLAGS", "-f large.mk", "--top-module", BLOCK["top"],
+                           "-f", BLOCK["tb_list"], "-Mdir", builddir, "-o", "tb_sim"]
     stamp_path = os.path.join(ROOT, builddir, "command.txt")
-    sources = read_list(os.path.join("dv", "tb", "tb.f"), "")
-    lists = [os.path.join("dv", "tb", "tb.f"), os.path.join("dv", "tb", "tb_files.f"),
-             os.path.join("rtl", "ykp.f"), os.path.join("rtl", "ykp_chk.f")]
+    sources = read_list(BLOCK["tb_list"], "")
+    lists = [BLOCK["tb_list"], BLOCK["rtl_list"]] + BLOCK["lists"]
     newest = max(os.path.getmtime(os.path.join(ROOT, path)) for path in sources + lists)
     if (os.path.exists(os.path.join(ROOT, binary)) and os.path.exists(stamp_path)
             and open(stamp_path).read() == " ".join(command) + "\n" + LARGE_MK
@@ -122,7 +164,7 @@ def top_test(name, args, binary, data):
     known, _ = parser.parse_known_args(words)
     sim = (f"{binary} +verilator+error+limit+1000000 +verilator+seed+{known.seed} +verilator+rand+reset+2 "
            f"+verilator+coverage+file+{data}")
-    command = [sys.executable, os.path.join("dv", "run_case.py")] + words + [
+    command = [sys.executable, BLOCK["runner"]] + words + [
         "--build", os.path.join(OUT, "top"), "--sim-cmd", sim]
     return log_run(command, os.path.join(ROOT, OUT, "logs", f"{name}.log"))
 
@@ -263,10 +305,13 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--unit", action="append", default=[])
     parser.add_argument("--unit-seed", type=int, default=1)
-    parser.add_argument("--top", action="append", default=[], help="NAME=ARGS of dv/run_case.py")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="det",
+                        help="det: preamble detector (ykp_top), ul: uplink equalizer (ykp_ul_top)")
+    parser.add_argument("--top", action="append", default=[], help="NAME=ARGS of the block's runner")
     parser.add_argument("--report-only", action="store_true",
                         help="report from the databases of the last run, running no test")
     args = parser.parse_args(argv)
+    select(args.block)
     started = time.time()
     failures = []
 
@@ -334,7 +379,7 @@ def main(argv=None):
                os.path.join(ROOT, OUT, "logs", "annotate.log")) != 0:
         failures.append(f"annotation failed (log {OUT}/logs/annotate.log)")
 
-    rtl_files = read_list(os.path.join("rtl", "ykp.f"), "rtl")
+    rtl_files = [path for path in read_list(BLOCK["rtl_list"], "rtl") if path.startswith(BLOCK["rtl_prefix"])]
     waivers, errors = load_waivers(rtl_files)
     failures += errors
     try:
@@ -345,7 +390,8 @@ def main(argv=None):
     table = figures(points, rtl_files, waivers)
 
     # per-file and total figures
-    report = [f"line and branch coverage of rtl/ykp.f over {len(datafiles)} of {len(expected)} tests",
+    scope = BLOCK["rtl_list"] + (f" ({BLOCK['rtl_prefix']}*)" if BLOCK["rtl_prefix"] else "")
+    report = [f"line and branch coverage of {scope} over {len(datafiles)} of {len(expected)} tests",
               f"{'file':34} {'lines':>18} {'branches':>18} {'waived':>7}"]
     line_hit = line_total = branch_hit = branch_total = waived_total = 0
     empty = []

@@ -4,3 +4,4 @@
 ../../tb/ykp_tb_apb_host.sv
 ../../tb/ykp_tb_watchdog.sv
 ykp_ul_tb.sv
+ykp_ul_tb_cover.sv
