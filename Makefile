@@ -4,11 +4,13 @@ include tools/tools.mk
 
 RTL_LIST := rtl/ykp.f
 CHK_LIST := rtl/ykp_chk.f
+UL_RTL_LIST := rtl/ykp_ul.f
+UL_CHK_LIST := rtl/ykp_ul_chk.f
 BUILD := build
 PYTHON ?= python3
 SEED ?= 1
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-block pnr-layout gate-level mutants accuracy coverage formal clean
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-block pnr-layout gate-level mutants accuracy accuracy-ul coverage formal clean
 
 all: lint test elab
 
@@ -18,20 +20,26 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall --top-module ykp_top -F $(RTL_LIST)
 	verilator --lint-only -Wall --top-module ykp_top -F $(RTL_LIST) -F $(CHK_LIST)
+	verilator --lint-only -Wall --top-module ykp_ul_top -F $(UL_RTL_LIST)
+	verilator --lint-only -Wall --top-module ykp_ul_top -F $(UL_RTL_LIST) -F $(UL_CHK_LIST)
 
 lint-slang:
 	slang --quiet --top ykp_top -F $(RTL_LIST)
 	slang --quiet --top ykp_top -F $(RTL_LIST) -F $(CHK_LIST)
+	slang --quiet --top ykp_ul_top -F $(UL_RTL_LIST)
+	slang --quiet --top ykp_ul_top -F $(UL_RTL_LIST) -F $(UL_CHK_LIST)
 
 # elab: synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets
 elab:
 	@$(tools_check) || { echo "synthesis tool missing"; exit 1; }
 	$(call elab_check,$(RTL_LIST),ykp_top)
+	$(call elab_check,$(UL_RTL_LIST),ykp_ul_top)
 
 # test: unit and top-level tests in the simulator, one top-level test also under Verilator
 RESULTS := $(BUILD)/results
 JOBS ?= $(shell nproc)
 UNIT_TESTS := rootgen fft_core ifft2 decim
+UL_UNIT_TESTS := ul_ref ul_chest ul_mmse ul_eq ul_rd ul_wr
 TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_root long_two_ues long_straddle \
 	long_ncs0_two_reps two_cells long_desc_errors long_antenna_levels long_three_occasions \
 	ring_full queue_full err_desc err_axi err_lanes err_stall err_sparse err_reset err_overlap \
@@ -41,9 +49,23 @@ TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_roo
 TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
 DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half guard_cut far_sidelobe
-ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%) \
-	$(DET_TESTS:%=det_%)
+ALL_TESTS := $(UNIT_TESTS:%=unit_%) $(UL_UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%) \
+	$(DET_TESTS:%=det_%) $(UL_ALL_TESTS)
 TOP_SIM = $(call sim_run,dv/tb/tb.f,tb,$(SEED),)
+
+# uplink equalizer: cases of dv/ul/tests/cases against the fixed-point model, the register test, and
+# error and abort tests checked against the interface specification
+UL_TOP_TESTS := ul_regs ul_layers1 ul_layers2 ul_layers3 ul_layers4 ul_spacing6 ul_smooth ul_delay_every_g \
+	ul_hopping ul_shortened ul_extended_cp ul_phase_lists ul_edges ul_occ ul_cross4k ul_two_cells ul_invalid \
+	ul_mu_mimo ul_level_high ul_silent ul_separation_4layers ul_separation_mu ul_axi_errors ul_tb_full_band ul_tb_mixed \
+	ul_err_grid ul_err_output ul_err_record ul_err_fetch ul_err_table ul_abort ul_ring_full ul_desc_held
+UL_SLOW_TESTS := ul_tb_mixed ul_cross4k
+UL_RESET_TESTS := ul_tb_mixed
+UL_VERILATOR_TESTS := ul_layers2
+UL_COST_TESTS := ul_tb_full_band ul_tb_small_items
+UL_ALL_TESTS := $(UL_TOP_TESTS) $(UL_SLOW_TESTS:ul_%=ulslow_%) $(UL_RESET_TESTS:ul_%=ulreset_%) \
+	$(UL_VERILATOR_TESTS:ul_%=ulvl_%) $(UL_COST_TESTS:ul_%=ulcost_%)
+UL_SIM = $(call sim_unit,dv/ul/tb/tb.f,ykp_ul_tb,$(1),ykp_ul_top,)
 
 test:
 	@$(tools_check) || { echo "simulator missing"; exit 1; }
@@ -77,10 +99,37 @@ $(RESULTS)/vl_%.run:
 $(RESULTS)/det_%.run:
 	$(call record,det_$*,$(PYTHON) dv/det_check.py det_$* --seed $(SEED) --sim-cmd "$(TOP_SIM)")
 
+$(RESULTS)/ul_%.run:
+	$(call record,ul_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed $(SEED) --sim-cmd "$(call UL_SIM,$(SEED))")
+
+# memory latency up to 1,000 cycles with heavy backpressure
+$(RESULTS)/ulslow_%.run:
+	$(call record,ulslow_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 5 --tag _slow --plusarg +axi_latency=1000 \
+		--plusarg +axi_ready=30 --plusarg +axi_valid=40 --plusarg +cycles_percent=300 --sim-cmd "$(call UL_SIM,5)")
+
+# per-item cost over the read beats, one cell, memory latency up to 100 cycles and no backpressure
+$(RESULTS)/ulcost_%.run:
+	$(call record,ulcost_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 4 --tag _cost --fixed-cost --plusarg +axi_latency=100 \
+		--plusarg +axi_ready=100 --plusarg +axi_valid=100 --plusarg +axi_interleave=0 --sim-cmd "$(call UL_SIM,4)")
+
+# reset in mid-traffic, then the whole case again from the first cycle after reset
+$(RESULTS)/ulreset_%.run:
+	$(call record,ulreset_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 3 --tag _reset --plusarg +reset_after=6000 \
+		--sim-cmd "$(call UL_SIM,3)")
+
+$(RESULTS)/ulvl_%.run:
+	$(call record,ulvl_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 2)
+
 # accuracy: measured on the block in the simulator against the floating-point model, fixed seeds, outside CI
 accuracy:
 	@$(tools_check) || { echo "simulator missing"; exit 1; }
 	$(PYTHON) dv/accuracy.py --seed 1 --jobs $(JOBS) --sim-cmd "$(call sim_run,dv/tb/tb.f,tb,{seed},)"
+
+# uplink accuracy, EVM and separation: generated allocations through the block in the simulator against
+# the floating-point model, fixed seeds, outside CI
+accuracy-ul:
+	@$(tools_check) || { echo "simulator missing"; exit 1; }
+	$(PYTHON) dv/ul/accuracy_ul.py --seed 1 --jobs $(JOBS) --sim-cmd "$(call UL_SIM,{seed})"
 
 # mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
@@ -89,12 +138,14 @@ MUTANT_JOBS ?= $(shell expr $$(nproc) / 2)
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
-# synth: synthesis and timing estimate at the slow corner, of the whole block or of one unit (TOP=ykp_fe)
+# synth: synthesis and timing estimate at the slow corner, of either block or of one unit (TOP=ykp_fe,
+# TOP=ykp_ul_top, TOP=ykp_ul_host); an uplink top takes the uplink file list
 TOP ?= ykp_top
+SYNTH_LIST = $(if $(filter ykp_ul_%,$(TOP)),$(UL_RTL_LIST),$(RTL_LIST))
 
 synth:
 	@mkdir -p $(BUILD)/synth/$(TOP)
-	$(call synth_run,$(TOP),$(RTL_LIST),syn/ykp.sdc,$(BUILD)/synth/$(TOP))
+	$(call synth_run,$(TOP),$(SYNTH_LIST),syn/ykp.sdc,$(BUILD)/synth/$(TOP))
 
 # pnr: each unit synthesized, placed and routed at the slow and fast corners and its routed netlist
 # proved equal to its RTL; beside them the synthesized block through one top-level test and a reset
@@ -180,12 +231,25 @@ COVERAGE_TESTS = $(foreach t,$(TOP_TESTS),--top "top_$(t)=$(t) --seed $(SEED)") 
 	$(foreach t,$(TOP_RESET_TESTS),--top "reset_$(t)=$(t) --seed 3 --tag _reset --plusarg +reset_after=161700") \
 	$(foreach t,$(VERILATOR_TESTS),--top "vl_$(t)=$(t) --seed 2")
 
+UL_COVERAGE_TESTS = $(foreach t,$(UL_TOP_TESTS),--top "$(t)=$(t) --seed $(SEED)") \
+	$(foreach t,$(UL_SLOW_TESTS),--top "$(t:ul_%=ulslow_%)=$(t) --seed 5 --tag _slow --plusarg +axi_latency=1000 \
+		--plusarg +axi_ready=30 --plusarg +axi_valid=40 --plusarg +cycles_percent=300") \
+	$(foreach t,$(UL_RESET_TESTS),--top "$(t:ul_%=ulreset_%)=$(t) --seed 3 --tag _reset --plusarg +reset_after=6000") \
+	$(foreach t,$(UL_VERILATOR_TESTS),--top "$(t:ul_%=ulvl_%)=$(t) --seed 2") \
+	$(foreach t,$(UL_COST_TESTS),--top "$(t:ul_%=ulcost_%)=$(t) --seed 4 --tag _cost --fixed-cost --plusarg +axi_latency=100 \
+		--plusarg +axi_ready=100 --plusarg +axi_valid=100 --plusarg +axi_interleave=0")
 
+# both blocks run, and the target fails if either does
 coverage:
-	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS)
+	@status=0; \
+	$(PYTHON) dv/coverage.py --jobs $(JOBS) --unit-seed $(SEED) $(UNIT_TESTS:%=--unit %) $(COVERAGE_TESTS) || status=1; \
+	$(PYTHON) dv/coverage.py --block ul --jobs $(JOBS) --unit-seed $(SEED) $(UL_UNIT_TESTS:%=--unit %) \
+		$(UL_COVERAGE_TESTS) || status=1; \
+	exit $$status
 
 # formal: the SymbiYosys harnesses, work folders under build/formal
 FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves ykp_host_abort ykp_fft_feed_shift
+UL_FORMAL_HARNESSES := ykp_ul_sched_deficit
 
 formal:
-	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby)
+	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby) $(UL_FORMAL_HARNESSES:%=formal/%.sby)

@@ -1,0 +1,162 @@
+module ykp_ul_chest_cordic
+  import ykp_ul_pkg::*;
+  import ykp_ul_chest_tables_pkg::*;
+#(
+    parameter int unsigned CorrW = 48
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic kill,
+    input logic start,
+    input logic [2:0] spacing,
+    input logic [LayerCountW-1:0] layers,
+    input logic signed [MaxLayers-1:0][1:0][CorrW-1:0] corr,
+    output logic done,
+    output logic signed [MaxLayers-1:0][AngleW-1:0] step,
+    output logic busy
+);
+
+  localparam int unsigned XW = 26;
+  localparam int unsigned AccW = 30;
+  localparam int unsigned InW = 23;
+
+  typedef enum logic [2:0] {
+    CordicIdle,
+    CordicMeasure,
+    CordicLoad,
+    CordicIterate,
+    CordicStore
+  } state_e;
+
+  state_e state_q;
+  logic [LayerW-1:0] layer_q;
+  logic [4:0] iteration_q;
+  logic signed [AccW-1:0] angle_q;
+  logic signed [MaxLayers-1:0][XW-1:0] x_q;
+  logic signed [MaxLayers-1:0][XW-1:0] y_q;
+  logic signed [MaxLayers-1:0][AccW-1:0] acc_q;
+  logic [MaxLayers-1:0] zero_q;
+
+  // smallest shift that brings both parts into 23 bits, found a cycle before the shift
+  logic signed [CorrW-1:0] corr_i_q;
+  logic signed [CorrW-1:0] corr_q_q;
+  logic [5:0] norm_shift_q;
+
+  function automatic logic [5:0] needed_shift(input logic signed [CorrW-1:0] value);
+    logic [5:0] result;
+    logic signed [CorrW-1:0] top;
+    result = 6'(CorrW - InW + 1);
+    for (int n = CorrW - InW + 1; n >= 0; n--) begin
+      top = value >>> (InW - 1 + n);
+      if (top == '0 || top == '1) result = 6'(n);
+    end
+    return result;
+  endfunction
+
+  logic signed [CorrW-1:0] corr_i;
+  logic signed [CorrW-1:0] corr_q;
+  logic [5:0] shift_i;
+  logic [5:0] shift_q;
+  logic signed [CorrW-1:0] norm_i;
+  logic signed [CorrW-1:0] norm_q;
+  logic signed [AccW-1:0] half;
+
+  assign corr_i = corr[layer_q][0];
+  assign corr_q = corr[layer_q][1];
+  assign shift_i = needed_shift(corr_i);
+  assign shift_q = needed_shift(corr_q);
+  assign norm_i = corr_i_q >>> norm_shift_q;
+  assign norm_q = corr_q_q >>> norm_shift_q;
+  assign half = AccW'(half_turn(spacing));
+
+  logic unused_norm;
+  assign unused_norm = ^{norm_i[CorrW-1:XW], norm_q[CorrW-1:XW]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      state_q <= CordicIdle;
+      done <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      unique case (state_q)
+        CordicIdle: if (start) state_q <= CordicMeasure;
+        CordicMeasure: state_q <= CordicLoad;
+        CordicLoad: begin
+          if (layer_q == LayerW'(layers - 1'b1)) state_q <= CordicIterate;
+          else state_q <= CordicMeasure;
+        end
+        CordicIterate: if (iteration_q == 5'(CordicSteps - 1)) state_q <= CordicStore;
+        CordicStore: begin
+          state_q <= CordicIdle;
+          done <= 1'b1;
+        end
+        default: state_q <= CordicIdle;
+      endcase
+    end
+  end
+
+  // load one layer after the other, then iterate all layers together
+  always_ff @(posedge clk) begin
+    unique case (state_q)
+      CordicIdle: begin
+        layer_q <= '0;
+        iteration_q <= '0;
+        angle_q <= AccW'(cordic_step(spacing, 5'd0));
+        if (start) begin
+          x_q <= '0;
+          y_q <= '0;
+          acc_q <= '0;
+          zero_q <= '1;
+        end
+      end
+      CordicMeasure: begin
+        corr_i_q <= corr_i;
+        corr_q_q <= corr_q;
+        norm_shift_q <= (shift_i > shift_q) ? shift_i : shift_q;
+      end
+      CordicLoad: begin
+        layer_q <= layer_q + 1'b1;
+        zero_q[layer_q] <= (corr_i_q == '0) && (corr_q_q == '0);
+        if (norm_i < 0) begin
+          x_q[layer_q]   <= -XW'(norm_i);
+          y_q[layer_q]   <= -XW'(norm_q);
+          acc_q[layer_q] <= corr_q_q[CorrW-1] ? -half : half;
+        end else begin
+          x_q[layer_q]   <= XW'(norm_i);
+          y_q[layer_q]   <= XW'(norm_q);
+          acc_q[layer_q] <= '0;
+        end
+      end
+      CordicIterate: begin
+        iteration_q <= iteration_q + 5'd1;
+        angle_q <= AccW'(cordic_step(spacing, iteration_q + 5'd1));
+        for (int l = 0; l < MaxLayers; l++) begin
+          if (!y_q[l][XW-1]) begin
+            x_q[l]   <= $signed(x_q[l]) + ($signed(y_q[l]) >>> iteration_q);
+            y_q[l]   <= $signed(y_q[l]) - ($signed(x_q[l]) >>> iteration_q);
+            acc_q[l] <= acc_q[l] + angle_q;
+          end else begin
+            x_q[l]   <= $signed(x_q[l]) - ($signed(y_q[l]) >>> iteration_q);
+            y_q[l]   <= $signed(y_q[l]) + ($signed(x_q[l]) >>> iteration_q);
+            acc_q[l] <= acc_q[l] - angle_q;
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CordicIdle && start) begin
+      step <= '0;
+    end else if (state_q == CordicStore) begin
+      for (int l = 0; l < MaxLayers; l++) begin
+        step[l] <= (zero_q[l] || LayerCountW'(l) >= layers) ? '0 :
+            AngleW'(((acc_q[l]) + AccW'(8)) >>> 4);
+      end
+    end
+  end
+
+  assign busy = state_q != CordicIdle;
+
+endmodule
