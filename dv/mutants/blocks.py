@@ -46,8 +46,18 @@ BLOCKS = {
             ("mmse", ["ykp_ul_mmse"], "data"),
             ("eq", ["ykp_ul_eq"], "data"),
         ],
-        "tests": [],
-        "default_test": "ul_one_layer",
+        "tests": [
+            ("ykp_ul_host_regs", "ul_regs"),
+            ("ykp_ul_host", "ul_invalid"),
+            ("ykp_ul_sched", "ul_two_cells"),
+            ("ykp_ul_rd", "unit_ul_rd"),
+            ("ykp_ul_wr", "ul_err_record"),
+            ("ykp_ul_ref", "unit_ul_ref"),
+            ("ykp_ul_chest", "unit_ul_chest"),
+            ("ykp_ul_mmse", "unit_ul_mmse"),
+            ("ykp_ul_eq", "unit_ul_eq"),
+        ],
+        "default_test": "ul_layers2",
     },
 }
 
