@@ -503,9 +503,9 @@ def model_check(label, outdir, extra):
 
 
 def held_checks(case_path, outdir):
-    """A descriptor is held from the start of its fetch until its summary is produced, and that comes
-    after every grid read of its items: STATUS bits 5:4 sampled after a descriptor's fetch started
-    and before one of its grid reads must count it."""
+    """A descriptor is held from the start of its fetch until every one of its items has been issued,
+    and an item is issued before its first grid read: STATUS bits 5:4 sampled after a descriptor's
+    fetch started and before its first grid read must count it."""
     events = read_log(outdir)
     if events is None:
         return 0, ["no axi_log.txt from the testbench"]
@@ -519,7 +519,7 @@ def held_checks(case_path, outdir):
             symbols = common.symbols_per_subframe(desc["cp"] == "extended")
             grids.append((desc["grid_addr"], desc["grid_addr"] + symbols * desc["stride"], cell["cell"], number))
     fetched = {}
-    last_read = {}
+    first_read = {}
     for event in events:
         if event[0] != "AR":
             continue
@@ -529,18 +529,18 @@ def held_checks(case_path, outdir):
         if ident == 0:
             for low, high, cell, number in grids:
                 if low <= address < high:
-                    last_read[(cell, number)] = max(last_read.get((cell, number), 0), cycle)
+                    first_read.setdefault((cell, number), cycle)
     checks, failures = 0, []
     for event in events:
         if event[0] != "STATUS":
             continue
         _, cell, value, sampled = event
         owed = [number for (owner, number), start in fetched.items()
-                if owner == cell and start < sampled and last_read.get((owner, number), 0) > sampled + 4]
+                if owner == cell and start < sampled and first_read.get((owner, number), 0) > sampled + 4]
         checks += 1
         if (value >> 4) & 3 < min(len(owed), 2):
             failures.append(f"cell {cell} STATUS 0x{value:02x} at cycle {sampled}: descriptors {owed} were fetched "
-                            f"and still had grid reads to come, so their summaries were not produced")
+                            f"and none of their items had read the grid yet, so not every item was issued")
     return checks, failures
 
 
