@@ -349,9 +349,10 @@ module ykp_ul_wr_tb;
   aw_t aw_queue[$];
   logic wready_draw;
   int unsigned aw_open;
+  logic aw_any;
 
   // data is taken only behind an accepted address
-  assign wready = wready_draw && aw_open != 0;
+  assign wready = wready_draw && aw_any;
   b_t b_queue[NumCells][$];
   int unsigned w_beat;
   int unsigned aw_count;
@@ -364,6 +365,7 @@ module ykp_ul_wr_tb;
       wready_draw <= 1'b0;
       bvalid <= 1'b0;
       aw_open = 0;
+      aw_any <= 1'b0;
       w_beat = 0;
     end else begin
       if (wvalid && w_beat == 0 && aw_count + 32'(awvalid) <= w_bursts) fail("write data ahead of its address");
@@ -423,6 +425,9 @@ module ykp_ul_wr_tb;
       end
       awready <= $urandom_range(0, 9) < 7;
       wready_draw <= $urandom_range(0, 9) < 8;
+      // aw_open changes at the edge, so wready follows it through a flop; seen through an
+      // assign it raced the design's sampling of wready and a beat was counted on one side only
+      aw_any <= aw_open != 0;
       if (!(bvalid && !bready)) begin
         int pick;
         pick = -1;
