@@ -17,6 +17,9 @@ IHP_SRAM_SLOW := $(IHP_LIB)/sg13g2_sram/lib/RM_IHPSG13_1P_1024x64_c2_bm_bist_slo
 # The design under test starts from a random state drawn from the seed.
 sim_run = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module ykp_top $(4)
 
+# sim_assert_line: pattern of the simulator's log line for a failed assertion
+sim_assert_line := \[ProcAssertFail\]
+
 # sim_unit: file list, testbench top, seed, module started from a random state, extra words
 sim_unit = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) $(5)
 
