@@ -80,7 +80,7 @@ define record
 endef
 
 $(RESULTS)/unit_%.run:
-	$(call record,unit_$*,UNIT_OUT=$(BUILD)/unit dv/unit/run_unit.sh $* $(SEED) -- \
+	$(call record,unit_$*,UNIT_OUT=$(BUILD)/unit UNIT_ASSERT_LINE='$(sim_assert_line)' dv/unit/run_unit.sh $* $(SEED) -- \
 		$(call sim_unit,files.f,ykp_$*_tb,$(SEED),ykp_$*,+items=items.txt +bins=bins.hex))
 
 $(RESULTS)/top_%.run:

@@ -4,6 +4,7 @@
 # Without a command the bench is built and run with Verilator. A given command is run in the
 # unit's build folder, which holds files.f (sources), items.txt and bins.hex (vectors).
 # UNIT_GEN_ARGS passes extra options to the vector script (rootgen: --all for every root).
+# UNIT_ASSERT_LINE is an extended regular expression for the simulator's failed-assertion line.
 set -euo pipefail
 
 unit=${1:?unit name: rootgen, fft_core, ifft2, decim, ul_ref, ul_chest, ul_mmse, ul_eq, ul_rd or ul_wr}
@@ -65,5 +66,13 @@ else
     tee sim.log
 fi
 
-# the closing line decides
+# the closing line decides, and no assertion may have failed
+# Verilator goes on past a failed assertion under +verilator+error+limit and exits 0, so read the log.
+assert_line='Assertion failed'
+[[ -n ${UNIT_ASSERT_LINE:-} ]] && assert_line+="|$UNIT_ASSERT_LINE"
+if grep -Eq "$assert_line" sim.log; then
+  echo "failed assertions:" >&2
+  grep -E "$assert_line" sim.log | sort | uniq -c | head -20 >&2
+  exit 1
+fi
 grep -Eq '^[0-9]+ passed, 0 failed$' sim.log
