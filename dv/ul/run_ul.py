@@ -183,6 +183,7 @@ SPEC_TESTS = {
     "ul_err_table": {"case": "ul_tb_errors", "fault": "table_read", "desc": 1},
     "ul_abort": {"case": "ul_tb_mixed", "fault": "abort", "cell": 0, "after": 15000},
     "ul_ring_full": {"case": "ul_tb_ring_full", "fault": "ring_full"},
+    "ul_budget": {"case": "ul_tb_budget", "fault": "budget"},
 }
 FAULT_CELL = 0
 
@@ -356,6 +357,17 @@ def spec_checks(spec, case, outdir):
                 if not aborted:
                     expect(f"cell {number} descriptor {index} item records", len(items), 2 * allocations)
                 continue
+            if fault == "budget" and faulty:
+                # items not issued when the budget ran out expire, at the end of the descriptor
+                expired = [item for item in items if item["status"] == 0x08]
+                expect(f"cell {number} descriptor {index} summary status", summary["status"],
+                       0x08 if expired else 0)
+                expect(f"cell {number} descriptor {index} summary expired", summary["counts"][1], len(expired))
+                expect(f"cell {number} descriptor {index} expired items last",
+                       [item["status"] for item in items],
+                       [0] * (len(items) - len(expired)) + [0x08] * len(expired))
+                expect(f"cell {number} descriptor {index} item records", len(items), 2 * allocations)
+                continue
             expect(f"cell {number} descriptor {index} summary status", summary["status"], 0)
             expect(f"cell {number} descriptor {index} summary processed", summary["counts"][0], 2 * allocations)
             order = [(alloc, slot) for alloc in range(allocations) for slot in (0, 1)]
@@ -407,6 +419,11 @@ def spec_checks(spec, case, outdir):
             expect("STATUS", reg(number, "STATUS") & 0x0F, 0x04)
             expect("IRQ_STATUS", irq & 0x04, 0x04)
             expect("DRING_CONS", reg(number, "DRING_CONS"), spec["desc"])
+        elif fault == "budget":
+            expired = sum(1 for record in own if record["type"] == 1 and record["status"] == 0x08)
+            expect("CNT_EXPIRED", reg(number, "CNT_EXPIRED"), expired)
+            expect("an item expired", expired > 0, True)
+            expect("IRQ_STATUS", irq, 0x03)
         elif fault == "abort":
             expect("CTRL", reg(number, "CTRL"), 0)
             expect("STATUS", reg(number, "STATUS") & 0x03, 0)
