@@ -133,10 +133,14 @@ accuracy-ul:
 
 # mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
+# the uplink units whose rows are all killed; the reader, reference generator and estimator each keep a
+# survivor without a catching test or a proof (dv/ul/mutants/README.rst)
+UL_MUTANT_UNITS ?= host sched wr mmse eq
 MUTANT_JOBS ?= $(shell expr $$(nproc) / 2)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --block ul $(UL_MUTANT_UNITS)
 
 # synth: synthesis and timing estimate at the slow corner, of either block or of one unit (TOP=ykp_fe,
 # TOP=ykp_ul_top, TOP=ykp_ul_host); an uplink top takes the uplink file list
@@ -249,7 +253,7 @@ coverage:
 
 # formal: the SymbiYosys harnesses, work folders under build/formal
 FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves ykp_host_abort ykp_fft_feed_shift
-UL_FORMAL_HARNESSES := ykp_ul_sched_deficit
+UL_FORMAL_HARNESSES := ykp_ul_sched_deficit ykp_ul_rd_credit
 
 formal:
 	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby) $(UL_FORMAL_HARNESSES:%=formal/%.sby)
