@@ -11,7 +11,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-from blocks import BLOCKS, block_from_args
+from blocks import block_from_args
 
 ROOT = Path(__file__).resolve().parents[2]
 TOTAL = 30
