@@ -263,11 +263,11 @@ The power of a layer is the mean of |Y|² over antennas and groups, that is of t
 Scale and sigma
 ~~~~~~~~~~~~~~~
 
-The item's ``scale`` comes from the strongest layer. With B the bit length of p = max_l power40_l (B = 0 for p = 0, otherwise the position of the highest one plus one):
+The item's ``scale`` comes from the larger of the strongest layer's power and the noise variance. With B the bit length of p = max(noiseF, max_l power40_l) (B = 0 for p = 0, otherwise the position of the highest one plus one):
 
 scale = (B − 31) >>> 1
 
-which lies in −16 to 4 and puts the root-mean-square of the strongest layer's chan values between 2^11 and 2^12. With e = 8 + 2·scale, the noise variance in chan units is:
+which lies in −16 to 4. When a layer is the larger, the root-mean-square of its chan values lies between 2^11 and 2^12. When the noise is the larger, the chan values are smaller by the square root of the ratio, so that ``sigma`` stays below 2^24 and never saturates. With e = 8 + 2·scale, the noise variance in chan units is:
 
 * ``sigma`` = min(rnd(noiseF, e), 2^24 − 1) for e ≥ 1;
 * ``sigma`` = min(noiseF·2^(−e), 2^24 − 1) for e ≤ 0.
@@ -345,7 +345,7 @@ The rounding steps add noise to the channel estimate of every group. The table g
      - 0.042
      - −73, −74
    * - chan
-     - to 2^scale LSB, strongest layer at 2^11 to 2^12 chan LSB rms
+     - to 2^scale LSB, strongest layer at 2^11 to 2^12 chan LSB rms unless the noise is larger
      - 
      - −74 or better
    * - slope angle
