@@ -295,8 +295,8 @@ def estimate(item, dmrs, noise_floor):
     noise = max(noise40, int(noise_floor))
 
     # scale and sigma
-    strongest = max(power40)
-    scale = (strongest.bit_length() - 31) >> 1
+    largest = max([noise] + power40)
+    scale = (largest.bit_length() - 31) >> 1
     exponent = 8 + 2 * scale
     sigma = min(int(rnd(noise, exponent)), (1 << 24) - 1) if exponent >= 1 else min(noise << -exponent, (1 << 24) - 1)
 

@@ -240,8 +240,7 @@ def estimate(item, dmrs, ref):
     noise40 = divide(noise_sum << 20, layers * weight_sum)
     powers40 = [divide(power_sums[l] << 10, mu * groups) if l < layers else 0 for l in range(4)]
     noise_f = max(noise40, item["noise_floor"])
-    strongest = max(powers40)
-    length = strongest.bit_length()
+    length = max([noise_f] + powers40).bit_length()
     scale = (length - 31) >> 1
     exponent = 8 + 2 * scale
     if exponent >= 1:
