@@ -196,13 +196,16 @@ module ykp_tb_axi_chk #(
 
   // wlast exactly on the last beat of the burst's awlen
   int unsigned aw_lengths[$];
+  int unsigned w_early[$];
   int unsigned w_expected;
+  bit w_known;
   int unsigned read_lengths[2][$];
   int unsigned r_beat[2];
 
   always @(posedge clk) begin
     if (!rst_n || FixedLengths) begin
       aw_lengths.delete();
+      w_early.delete();
       read_lengths[0].delete();
       read_lengths[1].delete();
       r_beat[0] = 0;
@@ -210,19 +213,38 @@ module ykp_tb_axi_chk #(
     end else begin
       if (wvalid) begin
         // the burst's address is queued, or on the bus in this cycle
+        w_known = 1'b1;
         if (aw_lengths.size() != 0) w_expected = aw_lengths[0];
-        else if (awvalid) w_expected = int'(awlen);
-        else w_expected = 256;
-        if (w_expected == 256) begin
-          check_fail("W: data beat with no write address");
+        else if (w_early.size() == 0 && awvalid) w_expected = int'(awlen);
+        else w_known = 1'b0;
+        if (!w_known) begin
+          if (w_early.size() == 0) check_fail("W: data beat with no write address");
         end else if (wlast != (w_beat == w_expected)) begin
           check_fail($sformatf("W: wlast %0d on beat %0d of awlen %0d", wlast, w_beat, w_expected));
         end else if (w_beat > w_expected) begin
           check_fail($sformatf("W: beat %0d beyond awlen %0d", w_beat, w_expected));
         end
       end
-      if (awvalid && awready) aw_lengths.push_back(int'(awlen));
-      if (wvalid && wready && wlast && aw_lengths.size() != 0) void'(aw_lengths.pop_front());
+
+      // A burst whose data ends before its address is taken waits in w_early, so that the
+      // address is matched to it and not to the next burst.
+      if (awvalid && awready) begin
+        if (w_early.size() == 0) begin
+          aw_lengths.push_back(int'(awlen));
+        end else begin
+          if (w_early[0] != int'(awlen))
+            check_fail(
+                $sformatf(
+                "W: burst of %0d beats ended before its address of awlen %0d", w_early[0] + 1, awlen
+                ));
+          void'(w_early.pop_front());
+        end
+      end
+      if (wvalid && wready && wlast) begin
+        if (aw_lengths.size() != 0) void'(aw_lengths.pop_front());
+        else w_early.push_back(w_beat);
+      end
+
       if (rvalid && rready) begin
         if (read_lengths[rid].size() == 0) begin
           check_fail($sformatf("R: beat of ID %0d with no read outstanding", rid));
@@ -255,10 +277,11 @@ module ykp_tb_axi_chk #(
     else check_fail($sformatf("W: wlast %0d on beat %0d", wlast, w_beat));
   end
 
-  // the address of a burst is never later than its first data beat
+  // awvalid of a burst never later than its first data beat: its address was taken already, or
+  // it is the one on the bus
   a_aw_before_w :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wvalid && w_beat == 0 && aw_count <= w_bursts |-> awvalid)
+                   wvalid && w_beat == 0 |-> aw_count > w_bursts || aw_count == w_bursts && awvalid)
   else check_fail("W: first data beat before its write address");
 
   // one descriptor read outstanding per cell
