@@ -227,7 +227,7 @@ module ykp_ul_chest_stats
   endfunction
 
   logic [QuotW-1:0] floored_q;
-  logic [QuotW-1:0] strongest_q;
+  logic [QuotW-1:0] peak_q;
   logic [1:0] step_q;
   logic signed [ScaleW-1:0] scale_q;
   logic signed [ScaleW:0] exponent_q;
@@ -237,10 +237,17 @@ module ykp_ul_chest_stats
     else step_q <= {step_q[0], finish_q};
   end
 
+  logic [QuotW-1:0] floored;
+  logic [QuotW-1:0] strongest;
+
+  assign floored   = (noise_hold_q > QuotW'(noise_floor)) ? noise_hold_q : QuotW'(noise_floor);
+  assign strongest = largest(power_hold_q);
+
+  // the scale follows the noise where it exceeds every layer, so sigma stays below saturation
   always_ff @(posedge clk) begin
     if (finish_q) begin
-      floored_q   <= (noise_hold_q > QuotW'(noise_floor)) ? noise_hold_q : QuotW'(noise_floor);
-      strongest_q <= largest(power_hold_q);
+      floored_q <= floored;
+      peak_q <= (floored > strongest) ? floored : strongest;
     end
   end
 
@@ -250,7 +257,7 @@ module ykp_ul_chest_stats
       logic [5:0] length;
       length = '0;
       for (int b = 0; b < QuotW; b++) begin
-        if (strongest_q[b]) length = 6'(b + 1);
+        if (peak_q[b]) length = 6'(b + 1);
       end
       scale_q <= ScaleW'(($signed({1'b0, length}) - 7'sd31) >>> 1);
       exponent_q <= (ScaleW + 1)'(8) + (ScaleW + 1)'(ScaleW'(($signed(
