@@ -185,6 +185,10 @@ def probe_error_db(item, probe_item, est, true_channel):
     return db(error / np.mean(np.abs(truth) ** 2, axis=(1, 2)))
 
 
+def chan_fixed_parts(est, layers):
+    return (est["chan"][0][:, :, :layers], est["chan"][1][:, :, :layers])
+
+
 def without_sigma_limit(item, est, grid, exact, truth, floor):
     """Gain and SINR differences of the fixed-point model from the floating-point model when sigma is
     given to the weight unit without its 24-bit limit, to tell the limit's share of a miss."""
@@ -192,8 +196,7 @@ def without_sigma_limit(item, est, grid, exact, truth, floor):
     exponent = 8 + 2 * est["scale"]
     noise = max(est["noise40"], int(floor))
     sigma = int(fixed.rnd(noise, exponent)) if exponent >= 1 else noise << -exponent
-    chan = (est["chan"][0][:, :, :layers], est["chan"][1][:, :, :layers])
-    weights = fixed.mmse(chan, sigma, est["scale"], layers)
+    weights = fixed.mmse(chan_fixed_parts(est, layers), sigma, est["scale"], layers)
     _, data = gen.item_samples(grid, item, complex_values=False)
     out = fixed.equalize(item, weights, est["start"], est["step"], data)
     out = (out[0] + 1j * out[1]) / 4096.0
@@ -248,6 +251,7 @@ def measure(case_path, outdir):
                 if not probe_equal:
                     problems.append(f"{label}: probed chan, sigma or scale differ from the fixed-point model")
 
+                weights = fixed.mmse(chan_fixed_parts(est, layers), est["sigma"], est["scale"], layers)
                 out = block_outputs(dump, regions, item, cell["cell"], number)
                 gain = np.array(record["gain"][:layers]) / 32768.0
                 unsaturated = None
@@ -270,7 +274,8 @@ def measure(case_path, outdir):
                     "evm_float": model.evm_db(exact["out"], truth["qam"], exact["gain"]).tolist(),
                     "est_block": probe_error_db(item, probe_item, est, truth["channel"]).tolist(),
                     "est_float": model.estimate_error_db(item, exact["est"], truth["channel"]).tolist(),
-                    "probe_equal": bool(probe_equal), "unsaturated": unsaturated})
+                    "probe_equal": bool(probe_equal), "unsaturated": unsaturated,
+                    "exponent": [int(np.min(weights["exponent"])), int(np.max(weights["exponent"]))]})
         if probed:
             problems.append(f"cell {cell['cell']}: {len(probed)} probed items more than valid items")
     return results, problems
@@ -363,6 +368,12 @@ def accuracy_figures(checks, items, drawn):
     saturated = sum(entry["sigma_full"] for entry in items)
     print(f"items run: {len(items)} of the {drawn} allocations drawn (two slots each), "
           f"{saturated} with sigma at 2^24 - 1")
+    if items:
+        lowest = min(entry["exponent"][0] for entry in items)
+        highest = max(entry["exponent"][1] for entry in items)
+        clamped = sum(entry["exponent"][0] <= -32 or entry["exponent"][1] >= 31 for entry in items)
+        print(f"group weight exponent of the fixed-point model: {lowest} to {highest}, {clamped} items with a group "
+              f"at the limit of -32 or 31")
     print(f"SINR block minus float: {spread(sinr, ' dB')}, {misses['sinr']} beyond 0.2 dB")
     print(f"noise block minus float: {spread(noise, ' dB')}, {misses['noise']} beyond 0.2 dB")
     print(f"mean gain block minus float: {spread(gain, '', 4)}, {misses['gain']} beyond 0.005")
