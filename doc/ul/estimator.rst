@@ -267,7 +267,7 @@ The item's ``scale`` comes from the larger of the strongest layer's power and th
 
 scale = (B − 31) >>> 1
 
-which lies in −16 to 4. When a layer is the larger, the root-mean-square of its chan values lies between 2^11 and 2^12. When the noise is the larger, the chan values are smaller by the square root of the ratio, so that ``sigma`` stays below 2^24 and never saturates. With e = 8 + 2·scale, the noise variance in chan units is:
+which lies in −16 to 4. When a layer is the larger, the root-mean-square of its chan values lies between 2^11 and 2^12. When the noise is the larger, the chan values are smaller by the square root of the ratio, so that ``sigma`` stays below 2^24. Only the rounding of a noise variance at the very top of its range can reach 2^24, which the limit below clips by one unit. With e = 8 + 2·scale, the noise variance in chan units is:
 
 * ``sigma`` = min(rnd(noiseF, e), 2^24 − 1) for e ≥ 1;
 * ``sigma`` = min(noiseF·2^(−e), 2^24 − 1) for e ≤ 0.
