@@ -588,6 +588,8 @@ def run_case(case, built, memory, outcomes=None):
         plan = plans.get(cell["cell"], {})
         consumed = plan.get("consumed", len(cell["descriptors"]))
         produced = []
+        computed = {}
+        cache = {}
         for number, desc in enumerate(cell["descriptors"]):
             for region in gen.output_regions(cell, desc, number):
                 first, last = region["base"] - gen.GUARD_BYTES, region["base"] + region["bytes"] + gen.GUARD_BYTES
@@ -598,7 +600,10 @@ def run_case(case, built, memory, outcomes=None):
             item_outcomes = {(alloc, slot): outcome for (index, alloc, slot), outcome in plan.get("items", {}).items()
                              if index == number}
             results = {}
-            if records.descriptor_valid(desc):
+            if "copy_of" in desc and not plan:
+                # a repeated subframe: same grid, allocations and output buffers as its original
+                results = dict(computed[desc["copy_of"]])
+            elif records.descriptor_valid(desc):
                 grid = built[(cell["cell"], number)]
                 for alloc_index, slot in common.items_of_desc(desc):
                     alloc = desc["allocations"][alloc_index]
@@ -606,8 +611,11 @@ def run_case(case, built, memory, outcomes=None):
                     if not records.allocation_valid(alloc) or outcome in (records.EXPIRED, records.DROPPED):
                         continue
                     item = common.item_params(desc, alloc_index, slot)
-                    dmrs, data = gen.item_samples(grid, item, complex_values=False)
-                    result = run_item(item, dmrs, data, regs["NOISE_FLOOR"])
+                    source = (desc.get("copy_of", number), alloc_index, slot)
+                    if source not in cache:
+                        dmrs, data = gen.item_samples(grid, item, complex_values=False)
+                        cache[source] = run_item(item, dmrs, data, regs["NOISE_FLOOR"])
+                    result = cache[source]
                     results[(alloc_index, slot)] = result
 
                     # outputs of an aborted item, or of an item whose failing write is not known, may be partly
@@ -616,6 +624,7 @@ def run_case(case, built, memory, outcomes=None):
                                                           and not plan.get("timing"))
                     for address, word in item_output_words(desc, alloc, item, result).items():
                         expected_memory[address] = (word, FULL) if defined else (word, 0)
+            computed[number] = results
             produced.extend(records.descriptor_records(desc, number, results, item_outcomes,
                                                        number in plan.get("aborted", ())))
         for address, size in plan.get("masked", []):

@@ -98,9 +98,28 @@ def output_bytes(desc, alloc):
     return 4 * common.RB_SUBCARRIERS * alloc["num_rb"] * rows
 
 
+def repeat_subframes(case):
+    """A cell with "subframes" N plays its descriptors over and over until there are N of them. Each copy
+    has a tag of its own and shares the grid, allocation table and output buffers of its original."""
+    for cell in case["cells"]:
+        count = cell.pop("subframes", None)
+        originals = cell["descriptors"]
+        if count is None or not originals:
+            continue
+        copies = []
+        for number in range(len(originals), count):
+            copy = json.loads(json.dumps(originals[number % len(originals)]))
+            copy["tag"] = (copy["tag"] + number) & 0xFFFF
+            copy["copy_of"] = number % len(originals)
+            copies.append(copy)
+        originals.extend(copies)
+    return case
+
+
 def place(case):
     """Addresses of rings, tables, grids and output buffers; kept in the case where not given."""
     cross = case["placement"] == "cross4k"
+    repeat_subframes(case)
     for cell in case["cells"]:
         index = cell["cell"]
         area = index * CELL_SPACING
@@ -114,6 +133,13 @@ def place(case):
         cell["rring_base"] = common.to_int(cell["rring_base"])
         output = OUTPUT_AREA + area
         for number, desc in enumerate(cell["descriptors"]):
+            if "copy_of" in desc:
+                original = cell["descriptors"][desc["copy_of"]]
+                desc["grid_addr"] = original["grid_addr"]
+                desc["table_addr"] = original["table_addr"]
+                for alloc, source in zip(desc["allocations"], original["allocations"]):
+                    alloc["out_addr"] = list(source["out_addr"])
+                continue
             desc.setdefault("table_addr", TABLE_AREA + area + 0x400 * number)
             grid = GRID_AREA + area + GRID_SPACING * number
             if cross and desc["allocations"]:
@@ -148,6 +174,9 @@ def build_grids(case):
     built = {}
     for cell in case["cells"]:
         for number, desc in enumerate(cell["descriptors"]):
+            if "copy_of" in desc:
+                built[(cell["cell"], number)] = built[(cell["cell"], desc["copy_of"])]
+                continue
             grid, truth = channel.build_subframe(desc, case["level"], rng)
             noise = channel.add_noise(grid, desc, case["level"], rng)
             real, imag, clipped = channel.quantize(grid)
@@ -193,6 +222,8 @@ def memory_image(case, built):
         for number, desc in enumerate(cell["descriptors"]):
             size = 1 << cell["dring_log2"]
             memory[cell["dring_base"] + 16 * (number % size)] = pack_descriptor(desc)
+            if "copy_of" in desc:
+                continue
             for index, alloc in enumerate(desc["allocations"]):
                 for offset, word in enumerate(pack_allocation(alloc)):
                     memory[desc["table_addr"] + 64 * index + 16 * offset] = word
@@ -210,6 +241,8 @@ def memory_image(case, built):
 
 def output_regions(cell, desc, number):
     regions = []
+    if "copy_of" in desc:
+        return regions
     for index, alloc in enumerate(desc["allocations"]):
         layers = alloc["layers"] if 1 <= alloc["layers"] <= 4 else 0
         if alloc["num_rb"] > common.MAX_RB or alloc["num_rb"] == 0:
