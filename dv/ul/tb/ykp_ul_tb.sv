@@ -389,12 +389,13 @@ module ykp_ul_tb;
           if (log_fd != 0)
             $fdisplay(
                 log_fd,
-                "B %0d %010h %0d %0d %0d",
+                "B %0d %010h %0d %0d %0d %016h",
                 axi_bid,
                 burst.address,
                 burst.beats,
                 axi_bresp,
-                cycle
+                cycle,
+                write_digest(burst.number)
             );
           owner = -1;
           for (int c = 0; c < NumCells; c++) if (in_ring(c, burst.address)) owner = c;
@@ -426,6 +427,18 @@ module ykp_ul_tb;
       end
     end
   end
+
+  // FNV-1a over the 64-bit halves of the burst's beats, so the runner can check every output burst
+  // against the model although the buffers are written again every subframe
+  function automatic logic [63:0] write_digest(longint unsigned number);
+    logic [63:0] digest = 64'hCBF2_9CE4_8422_2325;
+    if (!write_data.exists(number)) return 64'h0;
+    foreach (write_data[number][b]) begin
+      digest = (digest ^ write_data[number][b][63:0]) * 64'h0000_0100_0000_01B3;
+      digest = (digest ^ write_data[number][b][127:64]) * 64'h0000_0100_0000_01B3;
+    end
+    return digest;
+  endfunction
 
   function automatic void note_record(int cell_id, logic [39:0] address, logic [127:0] word0);
     longint unsigned since;
@@ -522,6 +535,7 @@ module ykp_ul_tb;
       if (address == CellBase[c] + RegDringProd) begin
         prod_cycle[c]   = cycle;
         prod_written[c] = 1;
+        if (log_fd != 0) $fdisplay(log_fd, "PROD %0d %0d %0d", c, data[15:0], cycle);
       end
     end
   endfunction
