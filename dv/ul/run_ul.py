@@ -561,6 +561,347 @@ def held_checks(case_path, outdir):
     return checks, failures
 
 
+# throughput and isolation cases: a "perf" object in the case posts one descriptor per cell every
+# period cycles and measures each subframe from its DRING_PROD write
+APB_WRITE_CYCLES = 2
+FNV_OFFSET = 0xCBF29CE484222325
+FNV_PRIME = 0x100000001B3
+MASK64 = (1 << 64) - 1
+FULL_BAND_BUDGET = 600
+SMALL_ITEM_BUDGET = 300
+
+
+def perf_of(case_path):
+    with open(case_path) as handle:
+        return json.load(handle).get("perf")
+
+
+def perf_setup(perf, case_path, outdir):
+    """Post the descriptors one per period instead of all at once, and set the watchdog to the last
+    posting plus three periods."""
+    common, case = placed_case(case_path)
+    period = int(perf["period"])
+    counts = {cell["cell"]: len(cell["descriptors"]) for cell in case["cells"]}
+    producers = {CELL_BASE[cell] + 0x1C: cell for cell in counts}
+    apb_path = os.path.join(outdir, "apb.txt")
+    with open(apb_path) as handle:
+        lines = handle.read().splitlines()
+    kept = [line for line in lines if not (line.startswith("W ") and int(line.split()[1], 16) in producers)]
+    if len(kept) != len(lines) - len(counts):
+        return False
+    for index in range(1, max(counts.values()) + 1):
+        posted = [cell for cell in sorted(counts) if index <= counts[cell]]
+        kept += [f"W {CELL_BASE[cell] + 0x1C:03x} {index:08x}" for cell in posted]
+        if index < max(counts.values()):
+            kept.append(f"WAIT {period - APB_WRITE_CYCLES * len(posted)}")
+    with open(apb_path, "w") as handle:
+        handle.write("\n".join(kept) + "\n")
+    run_path = os.path.join(outdir, "run.txt")
+    with open(run_path) as handle:
+        lines = [line for line in handle.read().splitlines() if not line.startswith("CYCLES")]
+    with open(run_path, "w") as handle:
+        handle.write("\n".join([f"CYCLES {(max(counts.values()) + 3) * period}"] + lines) + "\n")
+    if perf.get("share_cell") is not None:
+        # the overloaded cell's expiries depend on timing, so the checker recomputes the closing reads
+        os.remove(os.path.join(outdir, "apb_end.txt"))
+    return True
+
+
+def read_perf_log(outdir):
+    """AW, AR, B (with the digest of the burst's data), PROD and RECORD lines of the AXI log."""
+    lines = {"AW": [], "AR": [], "B": [], "PROD": [], "RECORD": []}
+    path = os.path.join(outdir, "axi_log.txt")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words or words[0] not in lines:
+                continue
+            if words[0] in ("AW", "AR"):
+                lines[words[0]].append((int(words[1]), int(words[2], 16), int(words[3]), int(words[4])))
+            elif words[0] == "B":
+                lines["B"].append((int(words[1]), int(words[2], 16), int(words[3]), int(words[4]), int(words[5]),
+                                   int(words[6], 16) if len(words) > 6 else None))
+            elif words[0] == "PROD":
+                lines["PROD"].append(tuple(int(word) for word in words[1:4]))
+            else:
+                lines["RECORD"].append(tuple(int(word) for word in words[1:8]))
+    return lines
+
+
+def digest(words):
+    value = FNV_OFFSET
+    for word in words:
+        for half in (word & MASK64, word >> 64):
+            value = ((value ^ half) * FNV_PRIME) & MASK64
+    return value
+
+
+def perf_checks(perf, case_path, outdir):
+    """Latency of every subframe from its posting, every output burst against the model, outputs and
+    records complete and in order, per-item fixed cost and, for an overloaded cell, its share of the
+    grants. Returns (checks, failures, report lines)."""
+    log = read_perf_log(outdir)
+    if log is None:
+        return 0, ["no axi_log.txt from the testbench"], []
+    common, case = placed_case(case_path)
+    with open(os.path.join(outdir, "layout.json")) as handle:
+        layout = json.load(handle)
+    expected = {}
+    with open(os.path.join(outdir, "expected_mem.hex")) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 3:
+                expected[int(words[0], 16)] = int(words[1], 16)
+    written = read_records(outdir)
+    regs = read_regs(outdir)
+    period, bound = int(perf["period"]), int(perf["bound"])
+    measured = perf.get("latency_cells", [cell["cell"] for cell in case["cells"]])
+    share_cell = perf.get("share_cell")
+    failures, report = [], []
+    checks = 0
+
+    # items of every descriptor, and the sequence number of each record
+    cells = {cell["cell"]: cell for cell in case["cells"]}
+    items, record_of = {}, {}
+    for number, cell in cells.items():
+        sequence = 0
+        for index, desc in enumerate(cell["descriptors"]):
+            ext_cp = desc["cp"] == "extended"
+            for alloc_index, slot in common.items_of_desc(desc):
+                alloc = desc["allocations"][alloc_index]
+                m = common.RB_SUBCARRIERS * alloc["num_rb"]
+                rows = common.data_symbol_count(ext_cp, alloc["shortened"], slot)
+                items[(number, index, alloc_index, slot)] = {
+                    "rb": alloc["num_rb"], "layers": alloc["layers"], "reads": 3 * m + rows * m,
+                    "writes": alloc["layers"] * rows * m // 4, "source": desc.get("copy_of", index)}
+                record_of[(number, sequence)] = (index, alloc_index, slot)
+                sequence += 1
+            record_of[(number, sequence)] = (index, None, None)
+            sequence += 1
+    sequence_of = {(cell,) + value: sequence for (cell, sequence), value in record_of.items()}
+
+    # outcome and response cycle of every record
+    status, done, summary = {}, {}, {}
+    for record in written:
+        key = record_of.get((record["cell"], record["seq"]))
+        if record["error"] or key is None:
+            failures.append(f"cell {record['cell']} record {record['seq']} not expected or answered with an error")
+            continue
+        index, alloc_index, slot = key
+        if alloc_index is None:
+            summary[(record["cell"], index)] = record["status"]
+        else:
+            status[(record["cell"], index, alloc_index, slot)] = record["status"]
+    for cell, sequence, _, _, _, _, cycle in log["RECORD"]:
+        key = record_of.get((cell, sequence))
+        if key is not None:
+            done.setdefault((cell,) + key, cycle)
+    posted = {}
+    for cell, index, cycle in log["PROD"]:
+        posted.setdefault((cell, index - 1), cycle)
+
+    # posting period
+    for number, cell in cells.items():
+        steps = [posted[(number, index)] - posted[(number, index - 1)] for index in range(1, len(cell["descriptors"]))
+                 if (number, index) in posted and (number, index - 1) in posted]
+        checks += 1
+        if len(steps) != len(cell["descriptors"]) - 1 or max(steps) > period:
+            failures.append(f"cell {number}: descriptors posted {len(steps) + 1} times, at most "
+                            f"{max(steps, default=0)} cycles apart, period {period}")
+        report.append(f"cell {number}: {len(steps) + 1} descriptors posted {min(steps, default=0)} to "
+                      f"{max(steps, default=0)} cycles apart")
+
+    # output bursts: each one against the model, and counted to its item in the cell's item order
+    regions = layout["outputs"]
+    issued = {}
+    for ident, address, beats, cycle in log["AW"]:
+        issued.setdefault(address, []).append(cycle)
+    per_source = {}
+    for key, item in items.items():
+        if status.get(key) == 0:
+            per_source.setdefault((key[0], item["source"], key[2], key[3]), []).append(key)
+    filled, last_write = {}, {}
+    for ident, address, beats, resp, cycle, value in log["B"]:
+        region = next((entry for entry in regions if entry["base"] <= address < entry["base"] + entry["bytes"]), None)
+        if region is None:
+            continue
+        checks += 1
+        words = [expected.get(address + 16 * beat) for beat in range(beats)]
+        if resp != 0 or value is None or None in words or digest(words) != value:
+            failures.append(f"output burst of {beats} beats at 0x{address:010x} answered at cycle {cycle}: "
+                            f"response {resp}, data {'not logged' if value is None else 'differs from the model'}")
+        row = (address - region["base"]) // (4 * region["m"])
+        slot = 1 if row >= common.output_symbol_base(region["ext_cp"], 1) else 0
+        source = (region["cell"], region["desc"], region["alloc"], slot)
+        owners = per_source.get(source, [])
+        count = filled.get(source, 0)
+        size = items[owners[0]]["writes"] if owners else 0
+        if not owners or count >= size * len(owners):
+            failures.append(f"output burst at 0x{address:010x} beyond the items of cell {source[0]} allocation "
+                            f"{source[2]} slot {slot} that completed")
+            continue
+        owner = owners[count // size]
+        filled[source] = count + beats
+        last_write[owner] = max(last_write.get(owner, 0), cycle)
+    for source, owners in per_source.items():
+        checks += 1
+        if filled.get(source, 0) != items[owners[0]]["writes"] * len(owners):
+            failures.append(f"cell {source[0]} allocation {source[2]} slot {source[3]}: {filled.get(source, 0)} "
+                            f"output beats written, expected {items[owners[0]]['writes'] * len(owners)}")
+
+    # latency of every subframe, no expiry or drop in the measured cells
+    for number, cell in cells.items():
+        worst = (0, None)
+        for index in range(len(cell["descriptors"])):
+            keys = [key for key in items if key[:2] == (number, index)]
+            finished = [done.get(key) for key in keys] + [done.get((number, index, None, None))]
+            finished += [last_write[key] for key in keys if key in last_write]
+            if None in finished or (number, index) not in posted:
+                failures.append(f"cell {number} descriptor {index}: not posted or records missing")
+                continue
+            latency = max(finished) - posted[(number, index)]
+            worst = max(worst, (latency, index))
+            for key in keys:
+                if key in last_write:
+                    checks += 1
+                    slot_address = cells[number]["rring_base"] + 64 * (sequence_of[key] % (1 << cells[number]["rring_log2"]))
+                    if min(issued.get(slot_address, [0])) <= last_write[key]:
+                        failures.append(f"cell {number} descriptor {index} allocation {key[2]} slot {key[3]}: record "
+                                        f"issued before the response of its last output write")
+            if number not in measured:
+                continue
+            checks += 1
+            if latency > bound:
+                failures.append(f"cell {number} descriptor {index}: written {latency} cycles after its posting, "
+                                f"bound {bound}")
+            if summary.get((number, index)) != 0 or any(status.get(key) != 0 for key in keys):
+                failures.append(f"cell {number} descriptor {index}: an item or the summary has a non-zero status")
+        report.append(f"cell {number}: worst subframe latency {worst[0]} cycles (descriptor {worst[1]}), "
+                      f"bound {bound}" + ("" if number in measured else ", not checked"))
+        if number in measured:
+            checks += 1
+            dropped = regs.get(CELL_BASE[number] + REG_OFFSET["CNT_DROPPED"], -1)
+            expired = regs.get(CELL_BASE[number] + REG_OFFSET["CNT_EXPIRED"], -1)
+            if dropped != 0 or expired != 0:
+                failures.append(f"cell {number}: CNT_DROPPED {dropped}, CNT_EXPIRED {expired}")
+
+    # grid reads counted to the items in each cell's order; the reader takes one item at a time, so
+    # the order of the items' first reads is the order of the grants
+    grids = []
+    for number, cell in cells.items():
+        for index, desc in enumerate(cell["descriptors"]):
+            if "copy_of" not in desc:
+                size = common.symbols_per_subframe(desc["cp"] == "extended") * desc["stride"]
+                grids.append((desc["grid_addr"], desc["grid_addr"] + size, number, index))
+    queues = {number: [key for key in sorted(items) if key[0] == number and status.get(key, 0) & 0x08 == 0]
+              for number in cells}
+    position = {number: 0 for number in cells}
+    left = {number: 0 for number in cells}
+    first_read, last_read = {}, {}
+    for ident, address, beats, cycle in log["AR"]:
+        if ident != 0:
+            continue
+        owner = next((grid for grid in grids if grid[0] <= address < grid[1]), None)
+        if owner is None:
+            failures.append(f"grid read at 0x{address:010x} outside every grid")
+            continue
+        number = owner[2]
+        if left[number] == 0:
+            if position[number] >= len(queues[number]):
+                failures.append(f"cell {number}: grid read at 0x{address:010x} after its last item")
+                continue
+            key = queues[number][position[number]]
+            position[number] += 1
+            left[number] = items[key]["reads"]
+            first_read[key] = cycle
+        key = queues[number][position[number] - 1]
+        if items[key]["source"] != owner[3]:
+            failures.append(f"cell {number} descriptor {key[1]}: read at 0x{address:010x} in another grid")
+        left[number] -= beats
+        last_read[key] = cycle
+        if left[number] < 0:
+            failures.append(f"cell {number} descriptor {key[1]} allocation {key[2]} slot {key[3]}: more grid beats "
+                            f"read than the item has")
+            left[number] = 0
+    for number in cells:
+        checks += 1
+        if position[number] != len(queues[number]) or left[number] != 0:
+            failures.append(f"cell {number}: grid reads of {position[number]} of {len(queues[number])} items, "
+                            f"{left[number]} beats missing")
+
+    # fixed cost over the read beats of items that followed a busy pipeline
+    order = sorted(first_read, key=lambda key: first_read[key])
+    costs = {"full band": [], "small": []}
+    for before, key in zip(order, order[1:]):
+        ready = posted.get(key[:2], 0) + 2000 <= last_read.get(before, 0) or key[2:] != (0, 0)
+        if not ready or before not in done or key not in done or not status.get(key, 1) == 0:
+            continue
+        cost = done[key] - done[before] - items[key]["reads"]
+        kind = "full band" if items[key]["rb"] == 100 and items[key]["layers"] == 4 else \
+            "small" if items[key]["rb"] <= 24 else None
+        if kind:
+            costs[kind].append(cost)
+    for kind, budget in (("full band", FULL_BAND_BUDGET), ("small", SMALL_ITEM_BUDGET)):
+        values = costs[kind]
+        if values:
+            report.append(f"fixed cost of {len(values)} {kind} items over their read beats: mean "
+                          f"{sum(values) / len(values):.0f}, worst {max(values)}, best {min(values)} cycles, "
+                          f"{sum(1 for value in values if value > budget)} over {budget} (not checked)")
+
+    if share_cell is not None:
+        checks_share, share_failures, share_report = share_check(share_cell, cells, items, order, first_read,
+                                                                 posted, done, regs)
+        checks += checks_share
+        failures += share_failures
+        report += share_report
+    return checks, failures, report
+
+
+def share_check(share_cell, cells, items, order, first_read, posted, done, regs):
+    """Grants of the overloaded cell B against its share. The other cell A has work from the grant of a
+    descriptor's first item to the grant of its last, and B is backlogged there when its next item was
+    posted before A's first one was read. Over every window of consecutive grants inside such a span,
+    B's grants must reach WEIGHT_B / (WEIGHT_A + WEIGHT_B) of the window's cost less one item of the
+    largest cost."""
+    other = next(number for number in cells if number != share_cell)
+    weights = {number: max(1, int(cells[number]["regs"].get("WEIGHT", 1)) & 0xF) for number in cells}
+    fraction = weights[share_cell] / (weights[share_cell] + weights[other])
+    largest = max((items[key]["rb"] for key in order), default=0)
+    failures, spans, back_to_back = [], 0, 0
+    worst, worst_at = 0.0, None
+    for index in range(len(cells[other]["descriptors"])):
+        places = [place for place, key in enumerate(order) if key[:2] == (other, index)]
+        if not places:
+            continue
+        first, last = min(places), max(places)
+        following = next((key for key in order[first + 1:] if key[0] == share_cell), None)
+        if following is None or posted.get(following[:2], 1 << 62) > first_read[order[first]]:
+            continue
+        spans += 1
+        window = order[first:last + 1]
+        if last - first + 1 >= 2 and all(key[0] == other for key in window):
+            back_to_back += 1
+        for begin in range(len(window)):
+            total, granted = 0, 0
+            for key in window[begin:]:
+                total += items[key]["rb"]
+                granted += items[key]["rb"] if key[0] == share_cell else 0
+                if fraction * total - granted > worst:
+                    worst, worst_at = fraction * total - granted, (first_read[window[begin]], first_read[key])
+    granted_total = sum(items[key]["rb"] for key in order if key[0] == share_cell)
+    expired = regs.get(CELL_BASE[share_cell] + REG_OFFSET["CNT_EXPIRED"], -1)
+    where = f" (items first read at cycles {worst_at[0]} to {worst_at[1]})" if worst_at else ""
+    report = [f"cell {share_cell}: {granted_total} resource blocks granted, {expired} items expired; over {spans} spans "
+              f"in which both cells had work, worst shortfall below its share {worst:.0f} resource blocks{where}, "
+              f"allowed {largest}; cell {other} took every grant of {back_to_back} spans"]
+    if worst > largest + 1e-9 or spans == 0 or granted_total == 0:
+        failures.append(f"cell {share_cell}: shortfall of {worst:.0f} resource blocks below its share over "
+                        f"{spans} spans, more than one item ({largest})")
+    return 2, failures, report
+
+
 def simulate(args, label, outdir, plusargs):
     if args.sim_cmd:
         command = args.sim_cmd + " " + " ".join(shlex.quote(word) for word in plusargs)
@@ -622,6 +963,11 @@ def main(argv=None):
         with open(case_path) as handle:
             bench = json.load(handle).get("testbench", {})
         plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"] + list(bench.get("plusargs", []))
+        perf = perf_of(case_path)
+        if perf is not None and not perf_setup(perf, case_path, outdir):
+            print(f"{label}: FAIL (apb.txt of the generator has no DRING_PROD write per cell)")
+            print("0 passed, 1 failed")
+            return 1
     else:
         plusargs.append(f"+test={DIRECTED[args.test]}")
     plusargs += args.plusarg
@@ -655,7 +1001,8 @@ def main(argv=None):
             ok = False
         ok = model_check(label, outdir, ["--case", case_path]) and ok
     elif is_case:
-        ok = model_check(label, outdir, []) and ok
+        timing = perf is not None and perf.get("share_cell") is not None
+        ok = model_check(label, outdir, ["--case", case_path] if timing else []) and ok
 
         # ordering of records after their outputs, and stray writes
         checks, failures, cycles = order_checks(outdir)
@@ -664,6 +1011,8 @@ def main(argv=None):
             faulted = "axi_errors" in json.load(handle)
         if faulted or any(word.startswith("+reset_after") for word in plusargs):
             print(f"{label}: read counts not checked in a run with a reset or error responses")
+        elif timing:
+            print(f"{label}: read counts checked per item that was not expired, below")
         else:
             read_count, read_failures = read_checks(case_path, outdir)
             checks += read_count
@@ -674,7 +1023,15 @@ def main(argv=None):
             failures += held_failures
         for line in failures[:50]:
             print(f"order: {line}")
-        for line, _, _, _ in cycles:
+        if perf is not None:
+            perf_count, perf_failures, perf_report = perf_checks(perf, case_path, outdir)
+            checks += perf_count
+            failures += perf_failures
+            for line in perf_failures[:50]:
+                print(f"perf: {line}")
+            for line in perf_report:
+                print(f"perf: {line}")
+        for line, _, _, _ in ([] if perf is not None else cycles):
             print(f"item {line}")
         if args.fixed_cost:
             # the per-item budget over the reads: 600 cycles for a full-band item and 300 for a small
