@@ -56,8 +56,40 @@ Top-level tests
      - register map, reset values, W1C, strobes, ``pslverr`` and an access in the first cycle after reset
    * - ``ulcost_tb_full_band``, ``ulcost_tb_small_items``
      - the per-item fixed cost over the read beats without backpressure, against the budgets of 600 and 300 cycles
+   * - ``ul_tp_full_band``, ``ul_tp_mixed``
+     - throughput cases (a) and (b): both cells post a descriptor every 80,000 cycles for 40 subframes, one 100-resource-block four-layer allocation per cell, or 16 allocations per cell of 1 to 24 resource blocks with 1 to 4 layers, hopping and shortening, at memory latency up to 100 cycles. Every subframe's outputs and records are answered within 80,000 cycles of its ``DRING_PROD`` write, nothing expires or is dropped, and every output burst and record equals the model. The per-item fixed cost is printed
+   * - ``ul_tp_isolation``
+     - equal weights, cell 0 as in case (a) and cell 1 posting three 100-resource-block four-layer allocations every 80,000 cycles: cell 0 within the bound against the model, and cell 1's grants at least its share less one item over every window of grants while both cells have work
 
-Not built yet: the throughput cases (a) and (b) over 40 subframes, the isolation case, an abort at every pipeline stage with slow memory and re-enable with new rings, and a reset in mid-traffic with bursts in flight on both channels.
+The throughput and isolation tests measured the following in ``make test`` (seed 1, the simulator, memory latency up to 100 cycles without backpressure). The fixed cost is the time from one item's record to the next item's, less the next item's read beats, for items that did not wait for their descriptor. It is measured, not checked, in these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - target
+     - measured
+     - test
+   * - case (a): every subframe within 80,000 cycles, no drop or expiry
+     - worst 34,058 cycles on cell 0 and 45,241 on cell 1, over 40 subframes each
+     - ``ul_tp_full_band``
+   * - case (b): every subframe within 80,000 cycles, no drop or expiry
+     - worst 59,485 cycles on cell 0 and 62,690 on cell 1, over 40 subframes each
+     - ``ul_tp_mixed``
+   * - fixed cost of a full-band four-layer item, budget about 600 cycles
+     - mean 386 and worst 562 cycles over 120 items
+     - ``ul_tp_full_band``
+   * - fixed cost of an item of at most 24 resource blocks, budget about 300 cycles
+     - mean 310 and worst 726 cycles over 2,520 items, 1,222 of them over 300
+     - ``ul_tp_mixed``
+   * - isolation: cell 0 within 80,000 cycles
+     - worst 65,854 cycles over 40 subframes
+     - ``ul_tp_isolation``
+   * - isolation: cell 1 at least its share less one item
+     - worst shortfall 100 resource blocks (one item) over 40 spans with both cells at work; 21,300 resource blocks granted and 27 items expired
+     - ``ul_tp_isolation``
+
+Not built yet: an abort at every pipeline stage with slow memory and re-enable with new rings, and a reset in mid-traffic with bursts in flight on both channels.
 
 Proofs, coverage and mutants
 ----------------------------
