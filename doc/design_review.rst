@@ -251,5 +251,5 @@ The plan of the uplink channel estimator and MIMO equalizer was reviewed before 
      - With the DMRS one chunk ahead of the data in pass 3, the data of every chunk waits behind about seven groups of weight work and stalls the reads, so a full-band item takes 12,900 to 15,300 cycles instead of 10,800.
      - medium
      - DMRS two chunks ahead of the data, a weight buffer of three chunks, a weight-unit latency bounded at 200 cycles and a per-item fixed cost that is measured.
-     - per-item cost tests ``ulcost_tb_full_band`` and ``ulcost_tb_small_items``, which fail today (listed in the known issues); the throughput cases (a) and (b) are not built yet
+     - throughput tests ``ul_tp_full_band`` (case (a)) and ``ul_tp_mixed`` (case (b)), each over 40 subframes with the per-item cost printed; per-item cost tests ``ulcost_tb_full_band`` (passes) and ``ulcost_tb_small_items`` (over its budget, listed in the known issues)
 
