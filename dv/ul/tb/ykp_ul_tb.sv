@@ -30,6 +30,7 @@ module ykp_ul_tb;
   localparam logic [11:0] RegRringBaseHi = 12'h28;
   localparam logic [11:0] RegRringLog2 = 12'h2C;
   localparam logic [11:0] RegRringWr = 12'h30;
+  localparam logic [11:0] RegRringRd = 12'h34;
   localparam logic [11:0] RegCntDropped = 12'h48;
   localparam logic [11:0] RegCntDescError = 12'h4C;
   localparam logic [11:0] RegLastCell = 12'h60;
@@ -283,6 +284,40 @@ module ykp_ul_tb;
   assert property (@(posedge clk) !rst_n && reset_clocked |-> irq == '0)
   else check_fail("irq high in reset");
 
+  // no port takes a transfer in reset. pready follows rst_n itself, while the AXI outputs are
+  // registered, so they are checked from the second cycle of reset.
+  a_pready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  else check_fail("APB pready high while rst_n is low");
+
+  a_axi_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_clocked |->
+                   !axi_arvalid && !axi_awvalid && !axi_wvalid && !axi_rready && !axi_bready)
+  else check_fail("AXI valid or ready output high in reset");
+
+  a_no_transfer_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_clocked |->
+                   !(axi_arvalid && axi_arready) && !(axi_rvalid && axi_rready)
+                   && !(axi_awvalid && axi_awready) && !(axi_wvalid && axi_wready)
+                   && !(axi_bvalid && axi_bready) && !(apb_psel && apb_penable && apb_pready))
+  else check_fail("transfer completed in reset");
+
+  // abort on a bus event, and the aborted cell run again with new rings
+  int abort_cell;
+  logic [39:0] abort_address;
+  int unsigned abort_count;
+  int unsigned abort_delay;
+  int unsigned abort_hits;
+  bit abort_on_address;
+  bit abort_written;
+  longint unsigned abort_done_cycle;
+  bit cell_quiet;
+  logic abort_line_q;
+  string rerun_dir;
+  int rerun_fd;
+  bit rerun_active;
+  bit reset_in_flight;
+
   // run settings
   string test_name;
   string case_dir;
@@ -356,6 +391,7 @@ module ykp_ul_tb;
   always @(posedge clk) begin
     write_t burst;
     int owner;
+    int fd;
     if (!rst_n) begin
       for (int c = 0; c < NumCells; c++) writes_open[c].delete();
       write_data.delete();
@@ -410,15 +446,16 @@ module ykp_ul_tb;
             end
             if (axi_bresp == 2'b00 && write_data.exists(burst.number))
               note_record(owner, burst.address, write_data[burst.number][0]);
-            if (records_fd != 0) begin
-              $fwrite(records_fd, "%s%0d %010h", axi_bresp == 2'b00 ? "" : "E ", axi_bid,
-                      burst.address);
+            // records of a cell run again after its abort go to the second run's file
+            fd = rerun_active && owner == abort_cell ? rerun_fd : records_fd;
+            if (fd != 0) begin
+              $fwrite(fd, "%s%0d %010h", axi_bresp == 2'b00 ? "" : "E ", axi_bid, burst.address);
               for (int w = 0; w < 4; w++) begin
                 $fwrite(
-                    records_fd, " %032h", write_data.exists(burst.number
+                    fd, " %032h", write_data.exists(burst.number
                     ) && write_data[burst.number].size() > w ? write_data[burst.number][w] : 128'h0);
               end
-              $fwrite(records_fd, "\n");
+              $fwrite(fd, "\n");
             end
           end
           write_data.delete(burst.number);
@@ -805,7 +842,6 @@ module ykp_ul_tb;
 
   // abort of one cell in mid-traffic, while the other runs on
   int unsigned cycles_percent;
-  int abort_cell;
   longint unsigned abort_after;
   bit abort_running;
 
@@ -841,6 +877,258 @@ module ykp_ul_tb;
     abort_running = 0;
   endtask
 
+  function automatic int unsigned reads_of_cell(int cell_id);
+    int unsigned count = 0;
+    for (int id = 0; id < 2; id++) begin
+      foreach (read_owner[id][k]) if (read_owner[id][k] == cell_id) count++;
+    end
+    return count;
+  endfunction
+
+  // trigger, first cycle of the abort, completion, and silence of the cell after it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_line_q <= 1'b0;
+    end else if (abort_cell >= 0) begin
+      if (abort_on_address && axi_arvalid && axi_arready && axi_araddr == abort_address)
+        abort_hits++;
+      if (abort_on_address && axi_awvalid && axi_awready && axi_awaddr == abort_address)
+        abort_hits++;
+      abort_line_q <= u_dut.ctl.abort[abort_cell];
+      if (u_dut.ctl.abort[abort_cell] && !abort_line_q && log_fd != 0)
+        $fdisplay(
+            log_fd,
+            "ABORT_START %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            abort_cell,
+            cycle,
+            u_dut.ctl.rd_busy[abort_cell],
+            u_dut.ctl.ref_busy[abort_cell],
+            u_dut.ctl.chest_busy[abort_cell],
+            u_dut.ctl.mmse_busy[abort_cell],
+            u_dut.ctl.eq_busy[abort_cell],
+            u_dut.ctl.wr_busy[abort_cell],
+            reads_of_cell(abort_cell),
+            writes_open[abort_cell].size(),
+            u_mem.reads_outstanding
+        );
+      if (abort_written && abort_done_cycle == 0 && irq[abort_cell]) begin
+        abort_done_cycle = cycle;
+        check_equal($sformatf("cell %0d reads outstanding at abort done", abort_cell),
+                    reads_of_cell(abort_cell), 0);
+        check_equal($sformatf("cell %0d writes outstanding at abort done", abort_cell),
+                    writes_open[abort_cell].size(), 0);
+        check_true($sformatf("cell %0d requests no read or write at abort done", abort_cell),
+                   !(axi_arvalid && int'(axi_araddr[owner_bit]) == abort_cell)
+                   && !(axi_awvalid && int'(axi_awid) == abort_cell));
+      end
+      if (cell_quiet && axi_arvalid && axi_arready && int'(axi_araddr[owner_bit]) == abort_cell)
+        check_fail($sformatf("read of cell %0d at 0x%010h after abort done", abort_cell, axi_araddr));
+      if (cell_quiet && axi_awvalid && axi_awready && int'(axi_awid) == abort_cell)
+        check_fail($sformatf("write of cell %0d at 0x%010h after abort done", abort_cell, axi_awaddr));
+    end
+  end
+
+  // abort at the abort_count-th read or write address equal to abort_address, then abort_delay
+  // cycles; abort done is taken from irq, which only IRQ_STATUS bit 5 can raise from here on
+  task automatic abort_stage_thread();
+    logic [11:0] base = CellBase[abort_cell];
+    longint unsigned written;
+    longint unsigned latest;
+    abort_running = 1;
+    reg_write(base + RegIrqEnable, 32'h20);
+    while (abort_hits < abort_count && !u_watchdog.fired) @(posedge clk);
+    if (abort_hits < abort_count) begin
+      check_fail($sformatf("abort trigger: 0x%010h seen %0d times", abort_address, abort_hits));
+      abort_running = 0;
+      return;
+    end
+    wait_cycles(abort_delay);
+    reg_write(base + RegCtrl, 32'h2);
+    written = cycle;
+    abort_written = 1;
+    $display("[%0d] cell %0d abort written, %0d records so far", cycle, abort_cell,
+             records_seen[abort_cell]);
+    reg_expect(base + RegCtrl, 32'h2, 32'h0000_0003, "during the abort");
+    reg_expect(base + RegStatus, 32'h2, 32'h0000_0003, "during the abort");
+
+    // an enable and a second abort during the abort are ignored
+    reg_write(base + RegCtrl, 32'h1);
+    reg_write(base + RegCtrl, 32'h3);
+    while (abort_done_cycle == 0 && cycle - written < 400000) @(posedge clk);
+    check_true($sformatf("cell %0d abort done raises irq", abort_cell), abort_done_cycle != 0);
+    cell_quiet = 1;
+
+    // irq rises in the cycle after IRQ_STATUS bit 5 is set
+    latest = last_response[abort_cell] > written ? last_response[abort_cell] : written;
+    $display("[%0d] cell %0d abort done at cycle %0d, %0d cycles after the abort write, %0d after the later of it and the cell's last AXI response",
+             cycle, abort_cell, abort_done_cycle, abort_done_cycle - written,
+             abort_done_cycle - latest);
+    check_true($sformatf("cell %0d abort done within 4,096 cycles (%0d)", abort_cell,
+                         abort_done_cycle - latest), abort_done_cycle - latest <= 4096 + 1);
+    reg_expect(base + RegCtrl, 0, 32'hFFFF_FFFF, "after the abort");
+    reg_expect(base + RegStatus, 0, 32'h0000_0003, "after the abort");
+    reg_expect(base + RegIrqStatus, 32'h20, 32'h0000_0020, "abort done");
+    if (log_fd != 0)
+      $fdisplay(log_fd, "ABORT_DONE %0d %0d %0d %0d", abort_cell, written, abort_done_cycle,
+                last_response[abort_cell]);
+    wait_cycles(1000);
+    if (rerun_dir != "") rerun_cell(abort_cell);
+    abort_running = 0;
+  endtask
+
+  // run.txt of the second run: watchdog, records of the cell and dump regions only
+  function automatic bit load_rerun(string path, int cell_id, ref longint unsigned limit,
+                                    ref int unsigned wanted, ref logic [39:0] bases[$],
+                                    ref longint unsigned sizes[$]);
+    int fd;
+    string text;
+    string keyword;
+    longint unsigned value;
+    int number;
+    int unsigned count;
+    logic [39:0] address;
+    bit ok;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check_fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      keyword = "";
+      if ($sscanf(text, "%s", keyword) < 1 || keyword.len() == 0 || keyword[0] == "#") continue;
+      ok = 0;
+      if (keyword == "CYCLES") begin
+        ok = $sscanf(text, "CYCLES %d", value) == 1;
+        limit = value * cycles_percent / 100;
+      end else if (keyword == "RECORDS") begin
+        ok = $sscanf(text, "RECORDS %d %d", number, count) == 2 && number == cell_id;
+        wanted = count;
+      end else if (keyword == "DUMP") begin
+        ok = $sscanf(text, "DUMP %h %d", address, value) == 2;
+        bases.push_back(address);
+        sizes.push_back(value);
+      end
+      if (!ok) begin
+        check_fail($sformatf("%s: cannot use '%s'", path, text));
+        $fclose(fd);
+        return 0;
+      end
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // The aborted cell gets the rings and work of the case in rerun_dir. Its descriptors are moved
+  // to the ring slots that follow DRING_CONS, because the consumer index survives the abort, and
+  // RRING_RD is set to RRING_WR as software does once it has read the first run's records.
+  task automatic rerun_cell(int cell_id);
+    cmd_t script[$];
+    logic [11:0] base = CellBase[cell_id];
+    logic [31:0] data;
+    logic [15:0] consumed;
+    logic [15:0] written;
+    logic [39:0] ring;
+    int unsigned ring_log2;
+    logic [127:0] descriptors[$];
+    logic [39:0] bases[$];
+    longint unsigned sizes[$];
+    longint unsigned limit;
+    longint unsigned started;
+    int unsigned wanted;
+    int fd;
+
+    limit  = 0;
+    wanted = 0;
+    ring   = 0;
+    ring_log2 = 0;
+    if (!load_script({rerun_dir, "/apb.txt"}, script)) return;
+    if (!load_rerun({rerun_dir, "/run.txt"}, cell_id, limit, wanted, bases, sizes)) return;
+    if (!u_mem.load({rerun_dir, "/mem.hex"})) return;
+    reg_read(base + RegDringCons, data);
+    consumed = data[15:0];
+    reg_read(base + RegRringWr, data);
+    written = data[15:0];
+    if (log_fd != 0) $fdisplay(log_fd, "REENABLE %0d %0d %0d %0d", cell_id, cycle, consumed, written);
+    $display("[%0d] cell %0d enabled again with new rings, DRING_CONS %0d, RRING_WR %0d", cycle,
+             cell_id, consumed, written);
+    rerun_fd = $fopen({rerun_dir, "/records.txt"}, "w");
+    rerun_active = 1;
+    cell_quiet = 0;
+    reg_write(base + RegRringRd, 32'(written));
+    foreach (script[k]) begin
+      if (script[k].kind == CmdWrite) begin
+        data = script[k].data;
+        if (script[k].address == base + RegDringBaseLo) ring[31:0] = data & 32'hFFFF_FFF0;
+        if (script[k].address == base + 12'h14) ring[39:32] = data[7:0];
+        if (script[k].address == base + RegDringLog2) ring_log2 = data[3:0] > 12 ? 12 : data[3:0];
+        if (script[k].address == base + RegDringProd) begin
+          for (int n = 0; n < int'(data); n++)
+            descriptors.push_back(u_mem.read_word(ring + 40'(BeatBytes * n)));
+          foreach (descriptors[n]) begin
+            u_mem.write_word(
+                ring + 40'(BeatBytes * ((int'(consumed) + n) % (1 << ring_log2))), descriptors[n]);
+          end
+          data = 32'(16'(consumed + data[15:0]));
+        end
+        reg_write(script[k].address, data);
+      end else if (script[k].kind == CmdRead) begin
+        reg_expect(script[k].address, script[k].data, script[k].mask, "second run");
+      end else begin
+        wait_cycles(script[k].count);
+      end
+    end
+
+    started = cycle;
+    do begin
+      wait_cycles(64);
+      reg_read(base + RegRringWr, data);
+    end while (data[15:0] != 16'(written + wanted) && cycle - started < limit);
+    check_equal($sformatf("cell %0d RRING_WR after the second run", cell_id), data[15:0],
+                16'(written + wanted));
+    wait_cycles(2048);
+    reg_expect(base + RegRringWr, 32'(16'(written + wanted)), 32'h0000_FFFF,
+               "after the second run's quiet period");
+    reg_write(base + RegCtrl, 32'h0);
+
+    // outputs and ring of the second run
+    fd = $fopen({rerun_dir, "/dump.hex"}, "w");
+    if (fd == 0) begin
+      check_fail($sformatf("cannot write %s/dump.hex", rerun_dir));
+    end else begin
+      foreach (bases[k]) begin
+        for (longint unsigned offset = 0; offset < sizes[k]; offset += BeatBytes) begin
+          $fdisplay(fd, "%010h %032h", bases[k] + 40'(offset),
+                    u_mem.read_word(bases[k] + 40'(offset)));
+        end
+      end
+      $fclose(fd);
+    end
+    rerun_active = 0;
+    $fclose(rerun_fd);
+    rerun_fd = 0;
+  endtask
+
+  // reset at a cycle with a read burst and a write burst outstanding, and an APB write while
+  // rst_n is low, which must not be taken
+  task automatic reset_with_bursts_in_flight();
+    longint unsigned waited = cycle;
+    int unsigned reads;
+    int unsigned writes;
+    do begin
+      @(negedge clk);
+      reads  = u_mem.reads_outstanding;
+      writes = writes_open[0].size() + writes_open[1].size();
+    end while ((reads == 0 || writes == 0) && cycle - waited < 400000);
+    check_true($sformatf("a read burst and a write burst outstanding at the reset (%0d, %0d)",
+                         reads, writes), reads != 0 && writes != 0);
+    rst_n = 1'b0;
+    if (log_fd != 0) $fdisplay(log_fd, "RESET_IN_FLIGHT %0d %0d %0d", cycle, reads, writes);
+    $display("[%0d] reset with %0d read and %0d write bursts outstanding", cycle, reads, writes);
+    reg_write(CellBase[0] + RegIrqEnable, 32'h3F);
+  endtask
+
   task automatic test_case();
     cmd_t script[$];
     cmd_t closing[$];
@@ -872,7 +1160,8 @@ module ykp_ul_tb;
     if (abort_cell >= 0) begin
       records_given[abort_cell] = 0;
       fork
-        abort_thread(started);
+        if (abort_on_address) abort_stage_thread();
+        else abort_thread(started);
       join_none
       #1;
     end
@@ -881,10 +1170,12 @@ module ykp_ul_tb;
 
     // reset in mid-traffic, then the whole case again from a fresh memory image
     if (interrupted) begin
+      if (reset_in_flight) reset_with_bursts_in_flight();
       $display("[%0d] reset in mid-traffic, %0d and %0d records written so far", cycle,
                records_seen[0], records_seen[1]);
       u_watchdog.disarm();
       apply_reset(2 + rng.below(8));
+      if (reset_in_flight) reg_expect(CellBase[0] + RegIrqEnable, 0, 32'hFFFF_FFFF, "written in reset");
       for (int c = 0; c < NumCells; c++) begin
         reg_expect(CellBase[c] + RegCtrl, 0, 32'hFFFF_FFFF, "after the reset");
         reg_expect(CellBase[c] + RegRringWr, 0, 32'hFFFF_FFFF, "after the reset");
@@ -1175,6 +1466,17 @@ module ykp_ul_tb;
     if (!$value$plusargs("axi_interleave=%d", interleave)) interleave = 1;
     if (!$value$plusargs("abort_cell=%d", abort_cell)) abort_cell = -1;
     if (!$value$plusargs("abort_after=%d", abort_after)) abort_after = 20000;
+    abort_on_address = $value$plusargs("abort_address=%h", abort_address);
+    if (!$value$plusargs("abort_count=%d", abort_count)) abort_count = 1;
+    if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 0;
+    if (!$value$plusargs("rerun_dir=%s", rerun_dir)) rerun_dir = "";
+    if (!$value$plusargs("reset_in_flight=%d", reset_in_flight)) reset_in_flight = 0;
+    abort_hits = 0;
+    abort_written = 0;
+    abort_done_cycle = 0;
+    cell_quiet = 0;
+    rerun_fd = 0;
+    rerun_active = 0;
     if (!$value$plusargs("owner_bit=%d", owner_bit)) owner_bit = 27;
     if (!$value$plusargs("cycles_percent=%d", cycles_percent)) cycles_percent = 100;
     abort_running = 0;
