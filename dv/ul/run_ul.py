@@ -173,6 +173,9 @@ def order_checks(outdir):
     return checks, failures, cycles
 
 
+# memory latency up to 1,000 cycles with heavy backpressure, as the Makefile's slow variants
+SLOW_MEMORY = ["+axi_latency=1000", "+axi_ready=30", "+axi_valid=40", "+cycles_percent=300"]
+
 # error and abort tests: a case played with one fault, checked against the rules of the
 # interface specification rather than the model
 SPEC_TESTS = {
@@ -184,8 +187,22 @@ SPEC_TESTS = {
     "ul_abort": {"case": "ul_tb_mixed", "fault": "abort", "cell": 0, "after": 15000},
     "ul_ring_full": {"case": "ul_tb_ring_full", "fault": "ring_full"},
     "ul_budget": {"case": "ul_tb_budget", "fault": "budget"},
+    "ul_queue_full": {"case": "ul_tb_queue_full", "fault": "queue_full", "plusargs": SLOW_MEMORY},
 }
 FAULT_CELL = 0
+
+# aborts at a stage of one item of cell 0 (descriptor, allocation, slot), with slow memory, and the
+# cell then run again with the rings and work of a second case
+for _stage in ("pass1", "pass2", "weights", "output"):
+    SPEC_TESTS[f"ul_abort_{_stage}"] = {"case": "ul_tb_mixed", "fault": "abort", "cell": 0, "stage": _stage,
+                                        "item": (0, 3, 0), "rerun": "ul_tb_rerun", "plusargs": SLOW_MEMORY}
+
+# units that hold work of the cell when the abort starts, by stage
+STAGE_BUSY = {"pass1": ("rd", "chest"), "pass2": ("rd", "chest"), "weights": ("mmse",), "output": ("wr",)}
+BUSY_NAMES = ("rd", "ref", "chest", "mmse", "eq", "wr")
+
+# cases played with plusargs of their own
+PLUSARG_TESTS = {"ul_reset_flight": ("ul_tb_mixed", ["+reset_after=6000", "+reset_in_flight=1"] + SLOW_MEMORY)}
 
 # cases played again with the check of STATUS bits 5:4 against the descriptors still in work
 HELD_TESTS = {"ul_desc_held": "ul_tb_full_band"}
@@ -232,11 +249,25 @@ def fault_setup(spec, case_path, outdir):
         address = cell["dring_base"] + 16 * spec["desc"] if fault == "descriptor_read" else desc["table_addr"]
         lines.append(f"AXI_READ_ERROR {address:010x} 2")
         counts[FAULT_CELL] = sum(2 * len(entry["allocations"]) + 1 for entry in cell["descriptors"][:spec["desc"]])
+    elif fault == "abort" and "stage" in spec:
+        address, count, delay = abort_trigger(common, cells[spec["cell"]], spec)
+        plusargs += [f"+abort_cell={spec['cell']}", f"+abort_address={address:x}", f"+abort_count={count}",
+                     f"+abort_delay={delay}"]
+        rerun_dir = os.path.join(outdir, "rerun")
+        os.makedirs(rerun_dir, exist_ok=True)
+        for stale in ("records.txt", "dump.hex"):
+            if os.path.exists(os.path.join(rerun_dir, stale)):
+                os.remove(os.path.join(rerun_dir, stale))
+        if not generate(os.path.join(CASES, spec["rerun"] + ".json"), rerun_dir):
+            raise RuntimeError("the second run's case was not generated")
+        plusargs.append(f"+rerun_dir={os.path.relpath(rerun_dir, ROOT)}")
     elif fault == "abort":
         plusargs += [f"+abort_cell={spec['cell']}", f"+abort_after={spec['after']}"]
-    elif fault == "ring_full":
-        # software never reads the ring, so the records past its size are dropped
+    elif fault in ("ring_full", "queue_full"):
+        # the records dropped count towards the cell's completion: software never reads the ring,
+        # or the report queue overflows
         lines.append(f"COUNT_DROPPED {FAULT_CELL}")
+    plusargs += spec.get("plusargs", [])
     run_path = os.path.join(outdir, "run.txt")
     with open(run_path) as handle:
         kept = [line for line in handle.read().splitlines() if not line.startswith("RECORDS")]
@@ -244,6 +275,29 @@ def fault_setup(spec, case_path, outdir):
     with open(run_path, "w") as handle:
         handle.write("\n".join(kept + lines) + "\n")
     return case, plusargs
+
+
+def abort_trigger(common, cell, spec):
+    """Address, occurrence and delay of the bus event at which the stage's abort is written: the
+    second DMRS chunk of the item read in pass 1 or 2, the data of its second chunk read in pass 3
+    while the weights are computed, or its first output burst."""
+    number, alloc_index, slot = spec["item"]
+    desc = cell["descriptors"][number]
+    alloc = desc["allocations"][alloc_index]
+    item = common.item_params(desc, alloc_index, slot)
+    ext_cp = desc["cp"] == "extended"
+    chunk = 16 * common.CHUNK_SUBCARRIERS
+
+    def row(symbol):
+        return desc["grid_addr"] + symbol * desc["stride"] + 16 * common.RB_SUBCARRIERS * item["first_rb"]
+
+    stage = spec["stage"]
+    if stage in ("pass1", "pass2"):
+        return row(common.dmrs_symbol(ext_cp, slot)) + chunk, 1 if stage == "pass1" else 2, 0
+    if stage == "weights":
+        return row(common.data_symbol(ext_cp, slot, 0)) + chunk, 1, 0
+    m = common.RB_SUBCARRIERS * alloc["num_rb"]
+    return alloc["out_addr"][0] + 4 * common.output_symbol_base(ext_cp, slot) * m, 1, 0
 
 
 def read_records(outdir):
@@ -313,6 +367,9 @@ def spec_checks(spec, case, outdir):
             lost = [spec["index"]]
         else:
             expect(f"cell {number} records written twice", len(written), len(own))
+        if fault == "queue_full" and number == FAULT_CELL:
+            queue_full_checks(cell, own, lambda name, cell_number=number: reg(cell_number, name), expect, outdir)
+            continue
         expected_sequences = [value for value in range(len(own) + len(lost)) if value not in lost]
         expect(f"cell {number} sequence numbers", sequences, expected_sequences)
         if fault == "ring_full" and number == FAULT_CELL:
@@ -428,6 +485,161 @@ def spec_checks(spec, case, outdir):
             expect("CTRL", reg(number, "CTRL"), 0)
             expect("STATUS", reg(number, "STATUS") & 0x03, 0)
             expect("IRQ_STATUS abort done", irq & 0x20, 0x20)
+    return checks[0], failures
+
+
+def queue_full_checks(cell, own, reg, expect, outdir):
+    """Records dropped for a full report queue: counted, flagged in a later record written, never a
+    stall, and the counters count every record produced. A flag means a record was dropped before its
+    write was issued, and the queue holds eight records from their production until their writes are
+    answered, so when the first flagged record is issued at most eight records older than the first
+    dropped one can still be unanswered."""
+    import ykp_ul_records as records
+
+    descs = cell["descriptors"]
+    total = sum(2 * len(desc["allocations"]) + 1 for desc in descs)
+    invalid = sum(2 for desc in descs for alloc in desc["allocations"] if not records.allocation_valid(alloc))
+    valid = sum(2 * len(desc["allocations"]) for desc in descs) - invalid
+    dropped = reg("CNT_DROPPED")
+    flagged = [record["seq"] for record in own if record["overflow"]]
+    expect("records dropped for the full queue", dropped > 0, True)
+    expect("records written and dropped", len(own) + dropped, total)
+    expect("a record written after the drops carries the overflow flag", len(flagged) > 0, True)
+    expect("overflow flags at most one per dropped record", len(flagged) <= dropped, True)
+    expect("sequence numbers rise", [record["seq"] for record in own], sorted(record["seq"] for record in own))
+    expect("RRING_WR", reg("RRING_WR"), len(own))
+    expect("CNT_ALLOC_ERROR", reg("CNT_ALLOC_ERROR"), invalid)
+    expect("CNT_ITEMS", reg("CNT_ITEMS"), valid)
+    expect("IRQ_STATUS dropped and error", reg("IRQ_STATUS") & 0x12, 0x12)
+    expect("STATUS", reg("STATUS"), 0x01)
+
+    issued = {}
+    answered = {}
+    for event in read_log(outdir) or []:
+        if event[0] == "AW" and event[1] == cell["cell"]:
+            issued.setdefault(event[2], []).append(event[4])
+        elif event[0] == "RECORD" and event[1] == cell["cell"]:
+            answered[event[2]] = (event[7], event[8])
+    sequences = set(answered)
+    missing = [value for value in range(total) if value not in sequences]
+    if flagged and missing:
+        first_flag = min(issued.get(answered[flagged[0]][1], [0]))
+        pending = [value for value in sequences if value < missing[0] and answered[value][0] > first_flag]
+        expect(f"records older than the first dropped one ({missing[0]}) unanswered when the first flagged record "
+               f"({flagged[0]}) was issued at cycle {first_flag}, at most the queue's eight", pending if len(pending) > 8
+               else [], [])
+
+
+def log_lines(outdir, keyword):
+    path = os.path.join(outdir, "axi_log.txt")
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.split()[1:] for line in handle if line.startswith(keyword + " ")]
+
+
+def abort_stage_checks(spec, case_path, outdir):
+    """The stage reached at the abort, and the second run of the cell with new rings against the model:
+    its records continue the cell's sequence numbers, take the ring slots from RRING_WR on and name
+    the descriptors by their ring index from DRING_CONS on, and every access of the cell after the
+    re-enable lands in the second run's memory."""
+    sys.path.insert(0, MODEL)
+    import ykp_ul_check as check
+    import ykp_ul_records as records
+
+    failures = []
+    checks = [0]
+
+    def expect(what, observed, expected):
+        checks[0] += 1
+        if observed != expected:
+            failures.append(f"{what}: expected {expected}, observed {observed}")
+
+    starts = [line for line in log_lines(outdir, "ABORT_START") if int(line[0]) == spec["cell"]]
+    expect("abort starts logged", len(starts), 1)
+    if starts:
+        busy = dict(zip(BUSY_NAMES, (int(value) for value in starts[0][2:8])))
+        reads, writes = int(starts[0][8]), int(starts[0][9])
+        print(f"abort at cycle {starts[0][1]}: busy {' '.join(name for name in BUSY_NAMES if busy[name])}, "
+              f"{reads} reads and {writes} writes of the cell outstanding")
+        for name in STAGE_BUSY[spec["stage"]]:
+            expect(f"{name} busy at the abort", busy[name], 1)
+        if spec["stage"] == "output":
+            expect("writes of the cell outstanding at the abort", writes > 0, True)
+        else:
+            expect("reads of the cell outstanding at the abort", reads > 0, True)
+    expect("abort done logged", len(log_lines(outdir, "ABORT_DONE")), 1)
+    enabled = log_lines(outdir, "REENABLE")
+    expect("second run started", len(enabled), 1)
+    if not enabled:
+        return checks[0], failures
+    cycle, consumed, written = int(enabled[0][1]), int(enabled[0][2]), int(enabled[0][3])
+
+    rerun_dir = os.path.join(outdir, "rerun")
+    try:
+        with open(os.path.join(rerun_dir, "layout.json")) as handle:
+            layout = json.load(handle)
+        dump = check.read_memory(os.path.join(rerun_dir, "dump.hex"))
+        observed, failed = check.read_observed_records(os.path.join(rerun_dir, "records.txt"))
+        wanted = records.parse_records(check.read_lines(os.path.join(rerun_dir, "expected_records.txt")))
+        expected_memory = check.read_memory(os.path.join(rerun_dir, "expected_mem.hex"), with_mask=True)
+    except (OSError, ValueError, KeyError) as error:
+        failures.append(f"second run: {error}")
+        return checks[0] + 1, failures
+
+    # outputs
+    matched, problems = check.check_memory(expected_memory, dump, layout)
+    checks[0] += matched
+    failures += [f"second run: {line}" for line in problems[:40]]
+
+    # records, renumbered as the cell goes on from the first run
+    ring = next(entry for entry in layout["rings"] if entry["cell"] == spec["cell"])
+    size = 1 << ring["log2"]
+    own = observed.get(spec["cell"], [])
+    expect("second run record writes answered with an error", len(failed.get(spec["cell"], [])), 0)
+    expected = wanted.get(spec["cell"], [])
+    expect("second run record writes", len(own), len(expected))
+    last = {record["address"]: record["words"] for record in own}
+    for number, record in enumerate(expected):
+        words = list(record["words"])
+        words[0] = (words[0] & ~0xFFFF) | ((written + number) & 0xFFFF)
+        if (words[0] >> 16) & 0xFF != records.REC_ITEM:
+            index = ((words[0] >> 96) + consumed) & 0xFFFF
+            words[0] = (words[0] & ~(0xFFFF << 96)) | (index << 96)
+        address = ring["base"] + 64 * ((written + number) % size)
+        got = last.get(address)
+        checks[0] += 1
+        if got is None:
+            failures.append(f"second run record {number}: slot at 0x{address:010x} not written")
+        elif any((value ^ word) & mask for value, word, mask in zip(got, words, record["mask"])):
+            failures.append(f"second run record {number} at 0x{address:010x}:\n  expected {check.decode(words)}\n"
+                            f"  observed {check.decode(got)}")
+        elif [dump.get(address + 16 * offset) for offset in range(4)] != got:
+            failures.append(f"second run record {number}: the ring at 0x{address:010x} does not hold it")
+
+    # accesses of the cell after the re-enable
+    common, case = placed_case(os.path.join(CASES, spec["rerun"] + ".json"))
+    cell = next(entry for entry in case["cells"] if entry["cell"] == spec["cell"])
+    spans = [(cell["dring_base"], 16 << cell["dring_log2"]), (ring["base"], 64 * size)]
+    for desc in cell["descriptors"]:
+        spans.append((desc["table_addr"], 64 * len(desc["allocations"])))
+        spans.append((desc["grid_addr"], common.symbols_per_subframe(desc["cp"] == "extended") * desc["stride"]))
+    spans += [(region["base"], region["bytes"]) for region in layout["outputs"] if region["cell"] == spec["cell"]]
+    stray = []
+    with open(os.path.join(outdir, "axi_log.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if words[0] not in ("AR", "AW") or int(words[4]) < cycle:
+                continue
+            address, beats = int(words[2], 16), int(words[3])
+            owner = int(words[1]) if words[0] == "AW" else (address >> 27) & 1
+            if owner != spec["cell"]:
+                continue
+            checks[0] += 1
+            if not any(low <= address and address + 16 * beats <= low + span for low, span in spans):
+                stray.append(f"{words[0]} of {beats} beats at 0x{address:010x}, cycle {words[4]}")
+    failures += [f"access of the cell after the re-enable outside the second run's memory: {line}"
+                 for line in stray[:20]]
     return checks[0], failures
 
 
@@ -606,10 +818,16 @@ def main(argv=None):
         # the closing register values of a fault run follow from its outcome, which the checker
         # recomputes
         os.remove(os.path.join(outdir, "apb_end.txt"))
-        case, extra = fault_setup(spec, case_path, outdir)
+        try:
+            case, extra = fault_setup(spec, case_path, outdir)
+        except RuntimeError as error:
+            print(f"{label}: FAIL ({error})")
+            print("0 passed, 1 failed")
+            return 1
         plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"] + extra
     elif is_case:
-        case_path = os.path.join(CASES, HELD_TESTS.get(args.test, args.test) + ".json")
+        case_name, own_plusargs = PLUSARG_TESTS.get(args.test, (HELD_TESTS.get(args.test, args.test), []))
+        case_path = os.path.join(CASES, case_name + ".json")
         if not os.path.exists(case_path):
             print(f"no case {os.path.relpath(case_path, ROOT)}")
             print(f"{label}: FAIL")
@@ -622,6 +840,7 @@ def main(argv=None):
         with open(case_path) as handle:
             bench = json.load(handle).get("testbench", {})
         plusargs += ["+test=case", f"+case_dir={os.path.relpath(outdir, ROOT)}"] + list(bench.get("plusargs", []))
+        plusargs += own_plusargs
     else:
         plusargs.append(f"+test={DIRECTED[args.test]}")
     plusargs += args.plusarg
@@ -650,6 +869,12 @@ def main(argv=None):
         checks, failures = spec_checks(spec, case, outdir)
         for line in failures[:80]:
             print(f"spec: {line}")
+        if "stage" in spec:
+            stage_count, stage_failures = abort_stage_checks(spec, case_path, outdir)
+            checks += stage_count
+            failures += stage_failures
+            for line in stage_failures[:80]:
+                print(f"spec: {line}")
         print(f"{label}: {checks} checks from the interface specification, {len(failures)} failed")
         if failures or checks == 0:
             ok = False
