@@ -52,12 +52,20 @@ Top-level tests
      - each row of the error table of the interface specification, checked against the specification and, from the recorded outcomes, against the model
    * - ``ul_abort``, ``ul_ring_full``, ``ul_budget``, ``ul_desc_held``
      - an abort in mid-traffic with the other cell running, a full report ring, budget expiry, and the descriptors held in ``STATUS``
+   * - ``ul_abort_pass1``, ``ul_abort_pass2``, ``ul_abort_weights``, ``ul_abort_output``
+     - an abort of cell 0 at a memory latency of up to 1,000 cycles while a 48-resource-block item reads its DMRS in pass 1 or pass 2, reads its data in pass 3 while the weights are computed, or writes its first output burst, each with reads or writes of the cell outstanding. The completion bound, the abort-done interrupt and no access of the cell after it are checked, and the cell then runs a second case on new descriptor and report rings, which must equal the model
+   * - ``ul_invalid_fields``, ``ul_queue_full``
+     - every invalid descriptor field and every allocation rule of the interface specification, and records dropped for a full report queue
+   * - ``ul_reset_flight``
+     - a reset at a cycle with read and write bursts outstanding, an APB write during the reset that must not be taken, and the whole case again from the first cycle after it
    * - ``ul_regs``
      - register map, reset values, W1C, strobes, ``pslverr`` and an access in the first cycle after reset
    * - ``ulcost_tb_full_band``, ``ulcost_tb_small_items``
      - the per-item fixed cost over the read beats without backpressure, against the budgets of 600 and 300 cycles
 
-Not built yet: the throughput cases (a) and (b) over 40 subframes, the isolation case, an abort at every pipeline stage with slow memory and re-enable with new rings, and a reset in mid-traffic with bursts in flight on both channels.
+Every test also asserts that no port completes a transfer while ``rst_n`` is low, with ``s_apb_pready`` low in every cycle of reset and the AXI valid and ready outputs low from its second cycle.
+
+Not built yet: the throughput cases (a) and (b) over 40 subframes and the isolation case.
 
 Proofs, coverage and mutants
 ----------------------------
