@@ -23,7 +23,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 import run_case  # noqa: E402
 
-DIRECTED = {"ul_regs": "regs"}
+DIRECTED = {"ul_regs": "regs", "ul_irq": "irq"}
 CASES = os.path.join(HERE, "tests", "cases")
 MODEL = os.path.join(HERE, "model")
 GENERATOR = os.path.join(MODEL, "ykp_ul_gen.py")
@@ -180,6 +180,8 @@ SLOW_MEMORY = ["+axi_latency=1000", "+axi_ready=30", "+axi_valid=40", "+cycles_p
 # interface specification rather than the model
 SPEC_TESTS = {
     "ul_err_grid": {"case": "ul_tb_errors", "fault": "grid_read", "desc": 0, "alloc": 1, "slot": 0},
+    "ul_err_grid_data": {"case": "ul_tb_errors", "fault": "grid_read", "desc": 0, "alloc": 1, "slot": 0,
+                         "data_chunk": 1, "resp": 3},
     "ul_err_output": {"case": "ul_tb_errors", "fault": "output_write", "desc": 0, "alloc": 1, "slot": 1},
     "ul_err_record": {"case": "ul_tb_errors", "fault": "record_write", "index": 2},
     "ul_err_fetch": {"case": "ul_tb_errors", "fault": "descriptor_read", "desc": 1},
@@ -232,9 +234,13 @@ def fault_setup(spec, case_path, outdir):
     if fault == "grid_read":
         desc = cell["descriptors"][spec["desc"]]
         slot = desc["allocations"][spec["alloc"]]["slots"][spec["slot"]]
-        address = (desc["grid_addr"] + common.dmrs_symbol(desc["cp"] == "extended", spec["slot"]) * desc["stride"]
-                   + 16 * common.RB_SUBCARRIERS * slot["first_rb"])
-        lines.append(f"AXI_READ_ERROR {address:010x} 2")
+        symbol = common.dmrs_symbol(desc["cp"] == "extended", spec["slot"])
+        if "data_chunk" in spec:
+            # one pass-3 data burst only: the first data symbol at the given chunk
+            symbol = common.data_symbol(desc["cp"] == "extended", spec["slot"], 0)
+        address = (desc["grid_addr"] + symbol * desc["stride"] + 16 * common.RB_SUBCARRIERS * slot["first_rb"]
+                   + 16 * common.CHUNK_SUBCARRIERS * spec.get("data_chunk", 0))
+        lines.append(f"AXI_READ_ERROR {address:010x} {spec.get('resp', 2)}")
     elif fault == "output_write":
         desc = cell["descriptors"][spec["desc"]]
         alloc = desc["allocations"][spec["alloc"]]

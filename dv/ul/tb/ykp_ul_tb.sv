@@ -880,7 +880,7 @@ module ykp_ul_tb;
   function automatic int unsigned reads_of_cell(int cell_id);
     int unsigned count = 0;
     for (int id = 0; id < 2; id++) begin
-      foreach (read_owner[id][k]) if (read_owner[id][k] == cell_id) count++;
+      for (int k = 0; k < read_owner[id].size(); k++) if (read_owner[id][k] == cell_id) count++;
     end
     return count;
   endfunction
@@ -1424,6 +1424,161 @@ module ykp_ul_tb;
     expect_reset_values(" after the second reset");
   endtask
 
+  // interrupts, sticky status and counters of cell 0 with descriptors that need no grid: a fetch
+  // read error, an allocation that breaks L <= G, a lost record write and a full ring
+  function automatic logic [127:0] irq_descriptor(logic [39:0] table_address, int unsigned count,
+                                                   logic [15:0] tag);
+    logic [127:0] word = '0;
+    word[39:0] = 40'h00_0010_0000;
+    word[63:40] = 24'd19200;
+    word[103:64] = table_address;
+    word[108:104] = 5'(count);
+    word[127:112] = tag;
+    return word;
+  endfunction
+
+  task automatic wait_reg(logic [11:0] address, logic [31:0] expected, logic [31:0] mask,
+                          string what);
+    logic [31:0] data;
+    longint unsigned started = cycle;
+    do begin
+      wait_cycles(32);
+      reg_read(address, data);
+    end while ((data & mask) != (expected & mask) && cycle - started < 20000);
+    check_equal($sformatf("read of 0x%03h %s", address, what), data & mask, expected & mask);
+  endtask
+
+  task automatic irq_expect(logic [31:0] enable, logic expected, string what);
+    reg_write(CellBase[0] + RegIrqEnable, enable);
+    settle();
+    check_equal($sformatf("irq[0] with IRQ_ENABLE 0x%02h %s", enable, what), irq[0], expected);
+    check_equal($sformatf("irq[1] %s", what), irq[1], 1'b0);
+  endtask
+
+  task automatic check_record(int slot, int unsigned number, int unsigned kind, logic overflow,
+                              logic [15:0] tag, logic [7:0] status, logic [15:0] index);
+    logic [127:0] word = u_mem.read_word(40'h00_0000_4000 + 40'(RecBytes * slot));
+    string what = $sformatf("record in slot %0d", slot);
+    check_equal({what, " sequence"}, word[15:0], number);
+    check_equal({what, " type"}, word[23:16], kind);
+    check_equal({what, " overflow"}, word[24], overflow);
+    check_equal({what, " tag"}, word[47:32], tag);
+    check_equal({what, " status"}, word[63:56], status);
+    if (kind != 1) check_equal({what, " index"}, word[111:96], index);
+  endtask
+
+  task automatic test_irq();
+    logic [11:0] b = CellBase[0];
+    logic [39:0] dring = 40'h00_0000_8000;
+    logic [39:0] rring = 40'h00_0000_4000;
+    logic [39:0] table_address = 40'h00_0000_C000;
+    logic [127:0] alloc_word;
+
+    // an allocation of 4 resource blocks with two layers at G = 1, so L > G
+    alloc_word = '0;
+    alloc_word[46:40] = 7'd4;
+    alloc_word[50:48] = 3'd2;
+    alloc_word[54:52] = 3'd1;
+    alloc_word[59:56] = 4'd3;
+    u_mem.write_word(table_address, '0);
+    u_mem.write_word(table_address + 16, alloc_word);
+    alloc_word = '0;
+    alloc_word[23:20] = 4'd6;
+    alloc_word[42:32] = 11'd1;
+    alloc_word[58:48] = 11'd47;
+    u_mem.write_word(table_address + 32, alloc_word);
+    u_mem.write_word(table_address + 48, alloc_word);
+    for (int k = 0; k < 4; k++) u_mem.write_word(dring + 40'(BeatBytes * k), '0);
+    for (int k = 0; k < 16; k++) u_mem.write_word(rring + 40'(BeatBytes * k), '1);
+
+    apply_reset(4);
+    reg_write(b + RegDringBaseLo, dring[31:0]);
+    reg_write(b + RegDringLog2, 32'h2);
+    reg_write(b + RegRringBaseLo, rring[31:0]);
+    reg_write(b + RegRringLog2, 32'h2);
+
+    // fetch read error: disabled, not consumed, sticky STATUS bit 2
+    u_mem.add_read_error(dring, 2'b10);
+    reg_write(b + RegDringProd, 32'h1);
+    reg_write(b + RegCtrl, 32'h1);
+    wait_reg(b + RegCtrl, 0, 32'hFFFF_FFFF, "after the fetch read error");
+    reg_expect(b + RegStatus, 32'h04, 32'h0000_003F, "after the fetch read error");
+    reg_expect(b + RegIrqStatus, 32'h04, 32'hFFFF_FFFF, "after the fetch read error");
+    reg_expect(b + RegDringCons, 0, 32'hFFFF_FFFF, "after the fetch read error");
+    irq_expect(32'h00, 1'b0, "fetch error, none enabled");
+    irq_expect(32'h04, 1'b1, "fetch error enabled");
+    irq_expect(32'h3B, 1'b0, "fetch error masked");
+
+    // W1C acts on byte 0 only and on the bits written with 1
+    reg_write(b + RegIrqStatus, 32'h0000_0404, 4'b0010);
+    reg_expect(b + RegIrqStatus, 32'h04, 32'hFFFF_FFFF, "after a write without strobe 0");
+    reg_write(b + RegIrqStatus, 32'h3B);
+    reg_expect(b + RegIrqStatus, 32'h04, 32'hFFFF_FFFF, "after writing the other bits");
+    reg_write(b + RegIrqStatus, 32'h04);
+    reg_expect(b + RegIrqStatus, 0, 32'hFFFF_FFFF, "after the clear");
+
+    // the enable clears STATUS bit 2, and the descriptor is fetched again
+    u_mem.clear_errors();
+    u_mem.write_word(dring, irq_descriptor(table_address, 1, 16'h0A01));
+    reg_write(b + RegCtrl, 32'h1);
+    reg_expect(b + RegStatus, 32'h01, 32'h0000_000F, "after the enable");
+    wait_reg(b + RegRringWr, 3, 32'hFFFF_FFFF, "after the invalid allocation");
+    reg_expect(b + RegDringCons, 1, 32'hFFFF_FFFF, "after the invalid allocation");
+    reg_expect(b + RegIrqStatus, 32'h03, 32'hFFFF_FFFF, "summary and error");
+    reg_expect(b + 12'h50, 2, 32'hFFFF_FFFF, "CNT_ALLOC_ERROR");
+    reg_expect(b + 12'h44, 0, 32'hFFFF_FFFF, "CNT_ITEMS");
+    check_record(0, 0, 1, 0, 16'h0A01, 8'h01, 0);
+    check_record(1, 1, 1, 0, 16'h0A01, 8'h01, 0);
+    check_record(2, 2, 2, 0, 16'h0A01, 8'h00, 0);
+    check_equal("summary counts", u_mem.read_word(rring + 128)[95:64], 32'h0002_0000);
+    irq_expect(32'h01, 1'b1, "summary enabled");
+    irq_expect(32'h02, 1'b1, "error enabled");
+    irq_expect(32'h3C, 1'b0, "summary and error masked");
+    reg_write(b + RegIrqStatus, 32'h3F);
+    reg_expect(b + RegIrqStatus, 0, 32'hFFFF_FFFF, "after clearing all");
+
+    // a lost record: STATUS and IRQ_STATUS bit 3, the write index stays
+    u_mem.add_write_error(rring + 40'(RecBytes * 3), 2'b10);
+    u_mem.write_word(dring + 16, irq_descriptor(table_address, 0, 16'h0A02));
+    reg_write(b + RegDringProd, 32'h2);
+    wait_reg(b + 12'h5C, 1, 32'hFFFF_FFFF, "CNT_RPT_ERROR after the lost record");
+    wait_cycles(200);
+    reg_expect(b + RegStatus, 32'h09, 32'h0000_003F, "after the lost record");
+    reg_expect(b + RegIrqStatus, 32'h0A, 32'hFFFF_FFFF, "after the lost record");
+    reg_expect(b + RegRringWr, 3, 32'hFFFF_FFFF, "after the lost record");
+    reg_expect(b + RegCntDescError, 1, 32'hFFFF_FFFF, "after the lost record");
+    irq_expect(32'h08, 1'b1, "report error enabled");
+    reg_write(b + RegCtrl, 32'h1);
+    reg_expect(b + RegStatus, 32'h01, 32'h0000_003F, "after the enable");
+    reg_expect(b + RegIrqStatus, 32'h0A, 32'hFFFF_FFFF, "after the enable");
+    reg_write(b + RegIrqStatus, 32'h0A);
+
+    // a full ring drops the summary, so no summary interrupt; the next record carries the flag
+    u_mem.write_word(dring + 32, irq_descriptor(table_address, 1, 16'h0A03));
+    reg_write(b + RegDringProd, 32'h3);
+    wait_reg(b + RegCntDropped, 2, 32'hFFFF_FFFF, "after the full ring");
+    wait_cycles(200);
+    reg_expect(b + RegRringWr, 4, 32'hFFFF_FFFF, "with the ring full");
+    reg_expect(b + RegIrqStatus, 32'h12, 32'hFFFF_FFFF, "after the drops");
+    reg_expect(b + 12'h50, 4, 32'hFFFF_FFFF, "CNT_ALLOC_ERROR with a dropped item record");
+    check_record(3, 4, 1, 0, 16'h0A03, 8'h01, 0);
+    irq_expect(32'h10, 1'b1, "dropped enabled");
+    reg_write(b + RegRringRd, 32'h4);
+    u_mem.write_word(dring + 48, irq_descriptor(table_address, 0, 16'h0A04));
+    reg_write(b + RegDringProd, 32'h4);
+    wait_reg(b + RegRringWr, 5, 32'hFFFF_FFFF, "after the ring was read");
+    check_record(0, 7, 3, 1, 16'h0A04, 8'h01, 3);
+    reg_expect(b + RegCntDescError, 2, 32'hFFFF_FFFF, "after the second invalid descriptor");
+    reg_expect(b + RegStatus, 32'h01, 32'h0000_003F, "at the end");
+
+    // any write clears a counter; the other cell saw nothing
+    reg_write(b + RegCntDropped, 32'h0, 4'h1);
+    reg_expect(b + RegCntDropped, 0, 32'hFFFF_FFFF, "after the clear");
+    reg_expect(CellBase[1] + RegIrqStatus, 0, 32'hFFFF_FFFF, "of the other cell");
+    reg_expect(CellBase[1] + RegStatus, 0, 32'hFFFF_FFFF, "of the other cell");
+    reg_expect(CellBase[1] + RegRringWr, 0, 32'hFFFF_FFFF, "of the other cell");
+  endtask
+
   // channel estimate probe: every chan beat that the weight unit takes, written to the file that
   // +chan_probe names as cell, first, last, sigma, scale and chan[a][l] (Q and I) for a = 0..3, l = 0..3
   int chan_fd;
@@ -1509,6 +1664,7 @@ module ykp_ul_tb;
     case (test_name)
       "case":  test_case();
       "regs":  test_regs();
+      "irq":   test_irq();
       default: check_fail($sformatf("unknown test %s", test_name));
     endcase
 
