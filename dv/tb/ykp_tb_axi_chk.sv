@@ -194,8 +194,10 @@ module ykp_tb_axi_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> &wstrb)
   else check_fail($sformatf("W strobes 0x%0h", wstrb));
 
-  // wlast exactly on the last beat of the burst's awlen
+  // wlast exactly on the last beat of the burst's awlen. The data of a burst may end before its
+  // address is accepted, so such bursts are counted and their address is not queued.
   int unsigned aw_lengths[$];
+  int unsigned w_ahead;
   int unsigned w_expected;
   int unsigned read_lengths[2][$];
   int unsigned r_beat[2];
@@ -203,6 +205,7 @@ module ykp_tb_axi_chk #(
   always @(posedge clk) begin
     if (!rst_n || FixedLengths) begin
       aw_lengths.delete();
+      w_ahead = 0;
       read_lengths[0].delete();
       read_lengths[1].delete();
       r_beat[0] = 0;
@@ -221,8 +224,14 @@ module ykp_tb_axi_chk #(
           check_fail($sformatf("W: beat %0d beyond awlen %0d", w_beat, w_expected));
         end
       end
-      if (awvalid && awready) aw_lengths.push_back(int'(awlen));
-      if (wvalid && wready && wlast && aw_lengths.size() != 0) void'(aw_lengths.pop_front());
+      if (awvalid && awready) begin
+        if (w_ahead != 0) w_ahead--;
+        else aw_lengths.push_back(int'(awlen));
+      end
+      if (wvalid && wready && wlast) begin
+        if (aw_lengths.size() != 0) void'(aw_lengths.pop_front());
+        else w_ahead++;
+      end
       if (rvalid && rready) begin
         if (read_lengths[rid].size() == 0) begin
           check_fail($sformatf("R: beat of ID %0d with no read outstanding", rid));

@@ -199,8 +199,13 @@ for _stage in ("pass1", "pass2", "weights", "output"):
     SPEC_TESTS[f"ul_abort_{_stage}"] = {"case": "ul_tb_mixed", "fault": "abort", "cell": 0, "stage": _stage,
                                         "item": (0, 3, 0), "rerun": "ul_tb_rerun", "plusargs": SLOW_MEMORY}
 
+# the same while the descriptor read of descriptor 1 is outstanding, which must not be consumed
+SPEC_TESTS["ul_abort_fetch"] = {"case": "ul_tb_mixed", "fault": "abort", "cell": 0, "stage": "fetch",
+                                "item": (1, 0, 0), "rerun": "ul_tb_rerun", "plusargs": SLOW_MEMORY}
+
 # units that hold work of the cell when the abort starts, by stage
-STAGE_BUSY = {"pass1": ("rd", "chest"), "pass2": ("rd", "chest"), "weights": ("mmse",), "output": ("wr",)}
+STAGE_BUSY = {"pass1": ("rd", "chest"), "pass2": ("rd", "chest"), "weights": ("mmse",), "output": ("wr",),
+              "fetch": ()}
 BUSY_NAMES = ("rd", "ref", "chest", "mmse", "eq", "wr")
 
 # cases played with plusargs of their own
@@ -298,6 +303,8 @@ def abort_trigger(common, cell, spec):
         return desc["grid_addr"] + symbol * desc["stride"] + 16 * common.RB_SUBCARRIERS * item["first_rb"]
 
     stage = spec["stage"]
+    if stage == "fetch":
+        return cell["dring_base"] + 16 * (number % (1 << cell["dring_log2"])), 1, 0
     if stage in ("pass1", "pass2"):
         return row(common.dmrs_symbol(ext_cp, slot)) + chunk, 1 if stage == "pass1" else 2, 0
     if stage == "weights":
@@ -396,6 +403,8 @@ def spec_checks(spec, case, outdir):
         held = len(descs)
         if faulty and fault in ("descriptor_read", "table_read"):
             held = spec["desc"]
+        elif faulty and spec.get("stage") == "fetch":
+            held = spec["item"][0]
         for index, desc in enumerate(descs[:held]):
             allocations = len(desc["allocations"])
             items = []
@@ -580,6 +589,8 @@ def abort_stage_checks(spec, case_path, outdir):
     if not enabled:
         return checks[0], failures
     cycle, consumed, written = int(enabled[0][1]), int(enabled[0][2]), int(enabled[0][3])
+    if spec["stage"] == "fetch":
+        expect("DRING_CONS after an abort during a descriptor's fetch", consumed, spec["item"][0])
 
     rerun_dir = os.path.join(outdir, "rerun")
     try:
