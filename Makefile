@@ -59,7 +59,8 @@ UL_TOP_TESTS := ul_regs ul_layers1 ul_layers2 ul_layers3 ul_layers4 ul_spacing6 
 	ul_hopping ul_shortened ul_extended_cp ul_phase_lists ul_edges ul_occ ul_cross4k ul_two_cells ul_invalid \
 	ul_mu_mimo ul_level_high ul_silent ul_separation_4layers ul_separation_mu ul_axi_errors ul_tb_full_band ul_tb_mixed \
 	ul_err_grid ul_err_output ul_err_record ul_err_fetch ul_err_table ul_abort ul_ring_full ul_desc_held ul_budget \
-	ul_invalid_fields ul_queue_full ul_abort_pass1 ul_abort_pass2 ul_abort_weights ul_abort_output ul_reset_flight
+	ul_invalid_fields ul_queue_full ul_abort_pass1 ul_abort_pass2 ul_abort_weights ul_abort_output ul_reset_flight \
+	ul_irq ul_err_grid_data ul_abort_fetch
 UL_SLOW_TESTS := ul_tb_mixed ul_cross4k
 UL_RESET_TESTS := ul_tb_mixed
 UL_VERILATOR_TESTS := ul_layers2
