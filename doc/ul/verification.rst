@@ -52,14 +52,18 @@ Top-level tests
      - each row of the error table of the interface specification, checked against the specification and, from the recorded outcomes, against the model
    * - ``ul_abort``, ``ul_ring_full``, ``ul_budget``, ``ul_desc_held``
      - an abort in mid-traffic with the other cell running, a full report ring, budget expiry, and the descriptors held in ``STATUS``
-   * - ``ul_abort_pass1``, ``ul_abort_pass2``, ``ul_abort_weights``, ``ul_abort_output``
-     - an abort of cell 0 at a memory latency of up to 1,000 cycles while a 48-resource-block item reads its DMRS in pass 1 or pass 2, reads its data in pass 3 while the weights are computed, or writes its first output burst, each with reads or writes of the cell outstanding. The completion bound, the abort-done interrupt and no access of the cell after it are checked, and the cell then runs a second case on new descriptor and report rings, which must equal the model
+   * - ``ul_err_grid_data``
+     - a decode error on one data burst of pass 3
+   * - ``ul_abort_pass1``, ``ul_abort_pass2``, ``ul_abort_weights``, ``ul_abort_output``, ``ul_abort_fetch``
+     - an abort of cell 0 at a memory latency of up to 1,000 cycles while a 48-resource-block item reads its DMRS in pass 1 or pass 2, reads its data in pass 3 while the weights are computed, or writes its first output burst, each with reads or writes of the cell outstanding, or while the second descriptor is being read, which must stay unconsumed. The completion bound, the abort-done interrupt and no access of the cell after it are checked, and the cell then runs a second case on new descriptor and report rings, which must equal the model
    * - ``ul_invalid_fields``, ``ul_queue_full``
      - every invalid descriptor field and every allocation rule of the interface specification, and records dropped for a full report queue
    * - ``ul_reset_flight``
      - a reset at a cycle with read and write bursts outstanding, an APB write during the reset that must not be taken, and the whole case again from the first cycle after it
    * - ``ul_regs``
      - register map, reset values, W1C, strobes, ``pslverr`` and an access in the first cycle after reset
+   * - ``ul_irq``
+     - one cell's interrupt sources, enables and W1C (also without strobe 0), the sticky ``STATUS`` bits and their clearing by an enable, a lost record that leaves ``RRING_WR``, a full ring that drops a summary, so that no summary interrupt follows, and the overflow flag of the next record, with descriptors and allocations that need no grid
    * - ``ulcost_tb_full_band``, ``ulcost_tb_small_items``
      - the per-item fixed cost over the read beats without backpressure, against the budgets of 600 and 300 cycles
 
