@@ -907,7 +907,9 @@ module ykp_ul_tb;
             u_dut.ctl.mmse_busy[abort_cell],
             u_dut.ctl.eq_busy[abort_cell],
             u_dut.ctl.wr_busy[abort_cell],
-            reads_of_cell(abort_cell),
+            reads_of_cell(
+                abort_cell
+            ),
             writes_open[abort_cell].size(),
             u_mem.reads_outstanding
         );
@@ -922,9 +924,11 @@ module ykp_ul_tb;
                    && !(axi_awvalid && int'(axi_awid) == abort_cell));
       end
       if (cell_quiet && axi_arvalid && axi_arready && int'(axi_araddr[owner_bit]) == abort_cell)
-        check_fail($sformatf("read of cell %0d at 0x%010h after abort done", abort_cell, axi_araddr));
+        check_fail($sformatf("read of cell %0d at 0x%010h after abort done", abort_cell, axi_araddr
+                   ));
       if (cell_quiet && axi_awvalid && axi_awready && int'(axi_awid) == abort_cell)
-        check_fail($sformatf("write of cell %0d at 0x%010h after abort done", abort_cell, axi_awaddr));
+        check_fail($sformatf("write of cell %0d at 0x%010h after abort done", abort_cell, axi_awaddr
+                   ));
     end
   end
 
@@ -960,17 +964,25 @@ module ykp_ul_tb;
 
     // irq rises in the cycle after IRQ_STATUS bit 5 is set
     latest = last_response[abort_cell] > written ? last_response[abort_cell] : written;
-    $display("[%0d] cell %0d abort done at cycle %0d, %0d cycles after the abort write, %0d after the later of it and the cell's last AXI response",
-             cycle, abort_cell, abort_done_cycle, abort_done_cycle - written,
-             abort_done_cycle - latest);
-    check_true($sformatf("cell %0d abort done within 4,096 cycles (%0d)", abort_cell,
-                         abort_done_cycle - latest), abort_done_cycle - latest <= 4096 + 1);
+    $display(
+        "[%0d] cell %0d abort done at cycle %0d, %0d cycles after the abort write, %0d after the later of it and the cell's last AXI response",
+        cycle, abort_cell, abort_done_cycle, abort_done_cycle - written, abort_done_cycle - latest);
+    check_true(
+        $sformatf(
+        "cell %0d abort done within 4,096 cycles (%0d)", abort_cell, abort_done_cycle - latest),
+        abort_done_cycle - latest <= 4096 + 1);
     reg_expect(base + RegCtrl, 0, 32'hFFFF_FFFF, "after the abort");
     reg_expect(base + RegStatus, 0, 32'h0000_0003, "after the abort");
     reg_expect(base + RegIrqStatus, 32'h20, 32'h0000_0020, "abort done");
     if (log_fd != 0)
-      $fdisplay(log_fd, "ABORT_DONE %0d %0d %0d %0d", abort_cell, written, abort_done_cycle,
-                last_response[abort_cell]);
+      $fdisplay(
+          log_fd,
+          "ABORT_DONE %0d %0d %0d %0d",
+          abort_cell,
+          written,
+          abort_done_cycle,
+          last_response[abort_cell]
+      );
     wait_cycles(1000);
     if (rerun_dir != "") rerun_cell(abort_cell);
     abort_running = 0;
@@ -1039,9 +1051,9 @@ module ykp_ul_tb;
     int unsigned wanted;
     int fd;
 
-    limit  = 0;
+    limit = 0;
     wanted = 0;
-    ring   = 0;
+    ring = 0;
     ring_log2 = 0;
     if (!load_script({rerun_dir, "/apb.txt"}, script)) return;
     if (!load_rerun({rerun_dir, "/run.txt"}, cell_id, limit, wanted, bases, sizes)) return;
@@ -1050,7 +1062,8 @@ module ykp_ul_tb;
     consumed = data[15:0];
     reg_read(base + RegRringWr, data);
     written = data[15:0];
-    if (log_fd != 0) $fdisplay(log_fd, "REENABLE %0d %0d %0d %0d", cell_id, cycle, consumed, written);
+    if (log_fd != 0)
+      $fdisplay(log_fd, "REENABLE %0d %0d %0d %0d", cell_id, cycle, consumed, written);
     $display("[%0d] cell %0d enabled again with new rings, DRING_CONS %0d, RRING_WR %0d", cycle,
              cell_id, consumed, written);
     rerun_fd = $fopen({rerun_dir, "/records.txt"}, "w");
@@ -1065,10 +1078,10 @@ module ykp_ul_tb;
         if (script[k].address == base + RegDringLog2) ring_log2 = data[3:0] > 12 ? 12 : data[3:0];
         if (script[k].address == base + RegDringProd) begin
           for (int n = 0; n < int'(data); n++)
-            descriptors.push_back(u_mem.read_word(ring + 40'(BeatBytes * n)));
+          descriptors.push_back(u_mem.read_word(ring + 40'(BeatBytes * n)));
           foreach (descriptors[n]) begin
-            u_mem.write_word(
-                ring + 40'(BeatBytes * ((int'(consumed) + n) % (1 << ring_log2))), descriptors[n]);
+            u_mem.write_word(ring + 40'(BeatBytes * ((int'(consumed) + n) % (1 << ring_log2))),
+                             descriptors[n]);
           end
           data = 32'(16'(consumed + data[15:0]));
         end
@@ -1099,8 +1112,8 @@ module ykp_ul_tb;
     end else begin
       foreach (bases[k]) begin
         for (longint unsigned offset = 0; offset < sizes[k]; offset += BeatBytes) begin
-          $fdisplay(fd, "%010h %032h", bases[k] + 40'(offset),
-                    u_mem.read_word(bases[k] + 40'(offset)));
+          $fdisplay(fd, "%010h %032h", bases[k] + 40'(offset), u_mem.read_word(
+                    bases[k] + 40'(offset)));
         end
       end
       $fclose(fd);
@@ -1121,8 +1134,9 @@ module ykp_ul_tb;
       reads  = u_mem.reads_outstanding;
       writes = writes_open[0].size() + writes_open[1].size();
     end while ((reads == 0 || writes == 0) && cycle - waited < 400000);
-    check_true($sformatf("a read burst and a write burst outstanding at the reset (%0d, %0d)",
-                         reads, writes), reads != 0 && writes != 0);
+    check_true($sformatf(
+               "a read burst and a write burst outstanding at the reset (%0d, %0d)", reads, writes),
+               reads != 0 && writes != 0);
     rst_n = 1'b0;
     if (log_fd != 0) $fdisplay(log_fd, "RESET_IN_FLIGHT %0d %0d %0d", cycle, reads, writes);
     $display("[%0d] reset with %0d read and %0d write bursts outstanding", cycle, reads, writes);
@@ -1175,7 +1189,8 @@ module ykp_ul_tb;
                records_seen[0], records_seen[1]);
       u_watchdog.disarm();
       apply_reset(2 + rng.below(8));
-      if (reset_in_flight) reg_expect(CellBase[0] + RegIrqEnable, 0, 32'hFFFF_FFFF, "written in reset");
+      if (reset_in_flight)
+        reg_expect(CellBase[0] + RegIrqEnable, 0, 32'hFFFF_FFFF, "written in reset");
       for (int c = 0; c < NumCells; c++) begin
         reg_expect(CellBase[c] + RegCtrl, 0, 32'hFFFF_FFFF, "after the reset");
         reg_expect(CellBase[c] + RegRringWr, 0, 32'hFFFF_FFFF, "after the reset");
@@ -1427,7 +1442,7 @@ module ykp_ul_tb;
   // interrupts, sticky status and counters of cell 0 with descriptors that need no grid: a fetch
   // read error, an allocation that breaks L <= G, a lost record write and a full ring
   function automatic logic [127:0] irq_descriptor(logic [39:0] table_address, int unsigned count,
-                                                   logic [15:0] tag);
+                                                  logic [15:0] tag);
     logic [127:0] word = '0;
     word[39:0] = 40'h00_0010_0000;
     word[63:40] = 24'd19200;
@@ -1468,10 +1483,10 @@ module ykp_ul_tb;
   endtask
 
   task automatic test_irq();
-    logic [11:0] b = CellBase[0];
-    logic [39:0] dring = 40'h00_0000_8000;
-    logic [39:0] rring = 40'h00_0000_4000;
-    logic [39:0] table_address = 40'h00_0000_C000;
+    logic [ 11:0] b = CellBase[0];
+    logic [ 39:0] dring = 40'h00_0000_8000;
+    logic [ 39:0] rring = 40'h00_0000_4000;
+    logic [ 39:0] table_address = 40'h00_0000_C000;
     logic [127:0] alloc_word;
 
     // an allocation of 4 resource blocks with two layers at G = 1, so L > G
@@ -1530,7 +1545,8 @@ module ykp_ul_tb;
     check_record(0, 0, 1, 0, 16'h0A01, 8'h01, 0);
     check_record(1, 1, 1, 0, 16'h0A01, 8'h01, 0);
     check_record(2, 2, 2, 0, 16'h0A01, 8'h00, 0);
-    check_equal("summary counts", u_mem.read_word(rring + 128)[95:64], 32'h0002_0000);
+    alloc_word = u_mem.read_word(rring + 128);
+    check_equal("summary counts", alloc_word[95:64], 32'h0002_0000);
     irq_expect(32'h01, 1'b1, "summary enabled");
     irq_expect(32'h02, 1'b1, "error enabled");
     irq_expect(32'h3C, 1'b0, "summary and error masked");
