@@ -541,8 +541,8 @@ def queue_full_checks(cell, own, reg, expect, outdir):
         first_flag = min(issued.get(answered[flagged[0]][1], [0]))
         pending = [value for value in sequences if value < missing[0] and answered[value][0] > first_flag]
         expect(f"records older than the first dropped one ({missing[0]}) unanswered when the first flagged record "
-               f"({flagged[0]}) was issued at cycle {first_flag}, at most the queue's eight", pending if len(pending) > 8
-               else [], [])
+               f"({flagged[0]}) was issued at cycle {first_flag}, at most the queue's eight",
+               pending if len(pending) > 8 else [], [])
 
 
 def log_lines(outdir, keyword):
