@@ -291,7 +291,7 @@ def fault_setup(spec, case_path, outdir):
 def abort_trigger(common, cell, spec):
     """Address, occurrence and delay of the bus event at which the stage's abort is written: the
     second DMRS chunk of the item read in pass 1 or 2, the data of its second chunk read in pass 3
-    while the weights are computed, or its first output burst."""
+    while the weights are computed, its first output burst, or the read of the descriptor itself."""
     number, alloc_index, slot = spec["item"]
     desc = cell["descriptors"][number]
     alloc = desc["allocations"][alloc_index]
