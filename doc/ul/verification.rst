@@ -55,7 +55,7 @@ Top-level tests
    * - ``ul_err_grid_data``
      - a decode error on one data burst of pass 3
    * - ``ul_abort_pass1``, ``ul_abort_pass2``, ``ul_abort_weights``, ``ul_abort_output``, ``ul_abort_fetch``
-     - an abort of cell 0 at a memory latency of up to 1,000 cycles while a 48-resource-block item reads its DMRS in pass 1 or pass 2, reads its data in pass 3 while the weights are computed, or writes its first output burst, each with reads or writes of the cell outstanding, or while the second descriptor is being read, which must stay unconsumed. The completion bound, the abort-done interrupt and no access of the cell after it are checked, and the cell then runs a second case on new descriptor and report rings, which must equal the model
+     - an abort of cell 0 at a memory latency of up to 1,000 cycles while a 48-resource-block item reads its DMRS in pass 1 or pass 2, reads its data in pass 3 while the weights are computed, or writes its first output burst, or while its second descriptor is being read, which must then stay unconsumed. Every abort finds reads or writes of the cell outstanding. The completion bound, the abort-done interrupt and no access of the cell after it are checked, and the cell then runs a second case on new descriptor and report rings, which must equal the model
    * - ``ul_invalid_fields``, ``ul_queue_full``
      - every invalid descriptor field and every allocation rule of the interface specification, and records dropped for a full report queue
    * - ``ul_reset_flight``
