@@ -947,7 +947,8 @@ module ykp_ul_tb;
       return;
     end
     wait_cycles(abort_delay);
-    reg_write(base + RegCtrl, 32'h2);
+    // the abort wins over an enable in the same write
+    reg_write(base + RegCtrl, 32'h3);
     written = cycle;
     abort_written = 1;
     $display("[%0d] cell %0d abort written, %0d records so far", cycle, abort_cell,
@@ -1439,7 +1440,7 @@ module ykp_ul_tb;
     expect_reset_values(" after the second reset");
   endtask
 
-  // interrupts, sticky status and counters of cell 0 with descriptors that need no grid: a fetch
+  // interrupts, sticky status and counters of each cell with descriptors that need no grid: a fetch
   // read error, an allocation that breaks L <= G, a lost record write and a full ring
   function automatic logic [127:0] irq_descriptor(logic [39:0] table_address, int unsigned count,
                                                   logic [15:0] tag);
@@ -1463,11 +1464,11 @@ module ykp_ul_tb;
     check_equal($sformatf("read of 0x%03h %s", address, what), data & mask, expected & mask);
   endtask
 
-  task automatic irq_expect(logic [31:0] enable, logic expected, string what);
-    reg_write(CellBase[0] + RegIrqEnable, enable);
+  task automatic irq_expect(int c, logic [31:0] enable, logic expected, string what);
+    reg_write(CellBase[c] + RegIrqEnable, enable);
     settle();
-    check_equal($sformatf("irq[0] with IRQ_ENABLE 0x%02h %s", enable, what), irq[0], expected);
-    check_equal($sformatf("irq[1] %s", what), irq[1], 1'b0);
+    check_equal($sformatf("irq[%0d] with IRQ_ENABLE 0x%02h %s", c, enable, what), irq[c], expected);
+    check_equal($sformatf("irq[%0d] %s", 1 - c, what), irq[1-c], 1'b0);
   endtask
 
   task automatic check_record(int slot, int unsigned number, int unsigned kind, logic overflow,
@@ -1482,8 +1483,8 @@ module ykp_ul_tb;
     if (kind != 1) check_equal({what, " index"}, word[111:96], index);
   endtask
 
-  task automatic test_irq();
-    logic [ 11:0] b = CellBase[0];
+  task automatic irq_cell(int c);
+    logic [ 11:0] b = CellBase[c];
     logic [ 39:0] dring = 40'h00_0000_8000;
     logic [ 39:0] rring = 40'h00_0000_4000;
     logic [ 39:0] table_address = 40'h00_0000_C000;
@@ -1506,6 +1507,7 @@ module ykp_ul_tb;
     for (int k = 0; k < 4; k++) u_mem.write_word(dring + 40'(BeatBytes * k), '0);
     for (int k = 0; k < 16; k++) u_mem.write_word(rring + 40'(BeatBytes * k), '1);
 
+    u_mem.clear_errors();
     apply_reset(4);
     reg_write(b + RegDringBaseLo, dring[31:0]);
     reg_write(b + RegDringLog2, 32'h2);
@@ -1520,9 +1522,9 @@ module ykp_ul_tb;
     reg_expect(b + RegStatus, 32'h04, 32'h0000_003F, "after the fetch read error");
     reg_expect(b + RegIrqStatus, 32'h04, 32'hFFFF_FFFF, "after the fetch read error");
     reg_expect(b + RegDringCons, 0, 32'hFFFF_FFFF, "after the fetch read error");
-    irq_expect(32'h00, 1'b0, "fetch error, none enabled");
-    irq_expect(32'h04, 1'b1, "fetch error enabled");
-    irq_expect(32'h3B, 1'b0, "fetch error masked");
+    irq_expect(c, 32'h00, 1'b0, "fetch error, none enabled");
+    irq_expect(c, 32'h04, 1'b1, "fetch error enabled");
+    irq_expect(c, 32'h3B, 1'b0, "fetch error masked");
 
     // W1C acts on byte 0 only and on the bits written with 1
     reg_write(b + RegIrqStatus, 32'h0000_0404, 4'b0010);
@@ -1547,9 +1549,9 @@ module ykp_ul_tb;
     check_record(2, 2, 2, 0, 16'h0A01, 8'h00, 0);
     alloc_word = u_mem.read_word(rring + 128);
     check_equal("summary counts", alloc_word[95:64], 32'h0002_0000);
-    irq_expect(32'h01, 1'b1, "summary enabled");
-    irq_expect(32'h02, 1'b1, "error enabled");
-    irq_expect(32'h3C, 1'b0, "summary and error masked");
+    irq_expect(c, 32'h01, 1'b1, "summary enabled");
+    irq_expect(c, 32'h02, 1'b1, "error enabled");
+    irq_expect(c, 32'h3C, 1'b0, "summary and error masked");
     reg_write(b + RegIrqStatus, 32'h3F);
     reg_expect(b + RegIrqStatus, 0, 32'hFFFF_FFFF, "after clearing all");
 
@@ -1563,7 +1565,7 @@ module ykp_ul_tb;
     reg_expect(b + RegIrqStatus, 32'h0A, 32'hFFFF_FFFF, "after the lost record");
     reg_expect(b + RegRringWr, 3, 32'hFFFF_FFFF, "after the lost record");
     reg_expect(b + RegCntDescError, 1, 32'hFFFF_FFFF, "after the lost record");
-    irq_expect(32'h08, 1'b1, "report error enabled");
+    irq_expect(c, 32'h08, 1'b1, "report error enabled");
     reg_write(b + RegCtrl, 32'h1);
     reg_expect(b + RegStatus, 32'h01, 32'h0000_003F, "after the enable");
     reg_expect(b + RegIrqStatus, 32'h0A, 32'hFFFF_FFFF, "after the enable");
@@ -1578,7 +1580,7 @@ module ykp_ul_tb;
     reg_expect(b + RegIrqStatus, 32'h12, 32'hFFFF_FFFF, "after the drops");
     reg_expect(b + 12'h50, 4, 32'hFFFF_FFFF, "CNT_ALLOC_ERROR with a dropped item record");
     check_record(3, 4, 1, 0, 16'h0A03, 8'h01, 0);
-    irq_expect(32'h10, 1'b1, "dropped enabled");
+    irq_expect(c, 32'h10, 1'b1, "dropped enabled");
     reg_write(b + RegRringRd, 32'h4);
     u_mem.write_word(dring + 48, irq_descriptor(table_address, 0, 16'h0A04));
     reg_write(b + RegDringProd, 32'h4);
@@ -1590,9 +1592,13 @@ module ykp_ul_tb;
     // any write clears a counter; the other cell saw nothing
     reg_write(b + RegCntDropped, 32'h0, 4'h1);
     reg_expect(b + RegCntDropped, 0, 32'hFFFF_FFFF, "after the clear");
-    reg_expect(CellBase[1] + RegIrqStatus, 0, 32'hFFFF_FFFF, "of the other cell");
-    reg_expect(CellBase[1] + RegStatus, 0, 32'hFFFF_FFFF, "of the other cell");
-    reg_expect(CellBase[1] + RegRringWr, 0, 32'hFFFF_FFFF, "of the other cell");
+    reg_expect(CellBase[1-c] + RegIrqStatus, 0, 32'hFFFF_FFFF, "of the other cell");
+    reg_expect(CellBase[1-c] + RegStatus, 0, 32'hFFFF_FFFF, "of the other cell");
+    reg_expect(CellBase[1-c] + RegRringWr, 0, 32'hFFFF_FFFF, "of the other cell");
+  endtask
+
+  task automatic test_irq();
+    for (int c = 0; c < NumCells; c++) irq_cell(c);
   endtask
 
   // channel estimate probe: every chan beat that the weight unit takes, written to the file that
