@@ -63,7 +63,7 @@ Top-level tests
    * - ``ul_regs``
      - register map, reset values, W1C, strobes, ``pslverr`` and an access in the first cycle after reset
    * - ``ul_irq``
-     - one cell's interrupt sources, enables and W1C (also without strobe 0), the sticky ``STATUS`` bits and their clearing by an enable, a lost record that leaves ``RRING_WR``, a full ring that drops a summary, so that no summary interrupt follows, and the overflow flag of the next record, with descriptors and allocations that need no grid
+     - each cell's interrupt sources, enables and W1C (also without strobe 0), the sticky ``STATUS`` bits and their clearing by an enable, a lost record that leaves ``RRING_WR``, a full ring that drops a summary, so that no summary interrupt follows, and the overflow flag of the next record, with descriptors and allocations that need no grid
    * - ``ulcost_tb_full_band``, ``ulcost_tb_small_items``
      - the per-item fixed cost over the read beats without backpressure, against the budgets of 600 and 300 cycles
 
