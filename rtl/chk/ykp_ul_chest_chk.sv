@@ -35,9 +35,11 @@ module ykp_ul_chest_chk
 
   // chan beats of an item run from first to last
   always_ff @(posedge clk) begin
-    // an abort of the other cell leaves the open item running
-    if (!rst_n || ctl.abort[open_cell_q]) open_q <= 1'b0;
-    else if (chan.valid && chan.ready) open_q <= !chan.last;
+    // an abort of the other cell leaves the open item running, and a beat of a cell that is not
+    // aborting opens its item even while the last beat seen was of the aborting cell
+    if (!rst_n) open_q <= 1'b0;
+    else if (chan.valid && chan.ready && !ctl.abort[chan.cell_id]) open_q <= !chan.last;
+    else if (ctl.abort[open_cell_q]) open_q <= 1'b0;
     if (!rst_n) open_cell_q <= '0;
     else if (chan.valid && chan.ready) open_cell_q <= chan.cell_id;
   end
