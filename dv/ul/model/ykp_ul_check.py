@@ -182,8 +182,9 @@ def check_records(expected, observed, rings, dump):
     return matched, problems
 
 
-def timing_expected(case_path, observed):
-    """Expected memory and records for the outcomes that the written records show."""
+def timing_expected(case_path, observed, failed):
+    """Expected memory and records for the outcomes that the records written, and those whose write failed,
+    show."""
     import ykp_ul_fixed as fixed
     import ykp_ul_gen as gen
 
@@ -195,7 +196,9 @@ def timing_expected(case_path, observed):
     for cell, seen in observed.items():
         slots, _ = final_ring(cell, seen, rings[cell], [])
         written[cell] = [slots[index] for index in sorted(slots)]
-    outcomes = fixed.outcomes_from_records(case, written, {cell: 1 << ring["log2"] for cell, ring in rings.items()})
+    failed_words = {cell: [record["words"] for record in values] for cell, values in failed.items()}
+    outcomes = fixed.outcomes_from_records(case, written, {cell: 1 << ring["log2"] for cell, ring in rings.items()},
+                                           failed_words)
     result = fixed.run_case(case, built, memory, outcomes)
     expected_memory = {}
     for line in result["memory_lines"]:
@@ -220,7 +223,7 @@ def main(argv=None):
         dump = read_memory(os.path.join(args.outdir, "dump.hex"))
         observed, failed = read_observed_records(os.path.join(args.outdir, "records.txt"))
         if args.case:
-            expected_memory, expected_records = timing_expected(args.case, observed)
+            expected_memory, expected_records = timing_expected(args.case, observed, failed)
         else:
             expected_memory = read_memory(os.path.join(args.outdir, "expected_mem.hex"), with_mask=True)
             expected_records = records.parse_records(read_lines(os.path.join(args.outdir, "expected_records.txt")))

@@ -644,13 +644,15 @@ def run_case(case, built, memory, outcomes=None):
             "apb_end": apb_end, "records": by_cell}
 
 
-def outcomes_from_records(case, observed, ring_sizes=None):
+def outcomes_from_records(case, observed, ring_sizes=None, failed=None):
     """Outcomes of a run read back from the item and summary records that the block wrote.
 
-    observed: {cell: [record words]} in sequence order. An item without a record under an aborted summary was
-    dropped before issue, and a descriptor with no record at all was not consumed, unless the records filled
-    the ring (ring_sizes by cell): then software never read it, and the block dropped every later record
-    while it went on with the work."""
+    observed: {cell: [record words]} in sequence order, and failed: {cell: [record words]} of the record
+    writes answered with an error. An item without a record under an aborted summary was dropped before issue,
+    and a descriptor with no record at all was not consumed, unless the records filled the ring (ring_sizes by
+    cell): then software never read it, and the block dropped every later record while it went on with the
+    work. A sequence number missing between two records written was lost if a write of it was answered with
+    an error, and dropped otherwise."""
     errors = records.STATUS_READ_ERROR | records.STATUS_WRITE_ERROR
     outcomes = {}
     for cell in case["cells"]:
@@ -685,16 +687,15 @@ def outcomes_from_records(case, observed, ring_sizes=None):
         if size is not None and len(observed.get(cell["cell"], [])) >= size:
             plan["ring_limit"] = size
             plan["consumed"] = len(cell["descriptors"])
-        # a gap before a record with the overflow flag was dropped, any other gap was lost to a write error
+        # gaps in the sequence numbers
+        failed_sequences = {words[0] & 0xFFFF for words in (failed or {}).get(cell["cell"], [])}
         plan["lost"] = set()
         expected_next = 0
         for words in sorted(observed.get(cell["cell"], []), key=lambda value: value[0] & 0xFFFF):
             sequence = words[0] & 0xFFFF
             gap = set(range(expected_next, sequence))
-            if (words[0] >> 24) & 1:
-                plan["dropped"] |= gap
-            else:
-                plan["lost"] |= gap
+            plan["lost"] |= gap & failed_sequences
+            plan["dropped"] |= gap - failed_sequences
             expected_next = sequence + 1
         outcomes[cell["cell"]] = plan
     return outcomes

@@ -21,6 +21,9 @@ EXPIRED = "expired"
 ABORTED = "aborted"
 DROPPED = "dropped"
 
+# records of a cell that wait in the report queue for their first write
+QUEUE_RECORDS = 8
+
 
 def bits(value, lsb, width):
     return (int(value) & ((1 << width) - 1)) << lsb
@@ -147,23 +150,54 @@ def descriptor_records(desc, index, results, outcomes=None, aborted=False):
 def number(records, first_sequence=0, dropped=(), lost=(), limit=None):
     """Sequence numbers and overflow flags in production order.
 
-    dropped holds the sequence numbers of records dropped for a full ring or queue, which flag the next record
-    written; lost holds those of records whose write was answered with an error, which neither flag anything
-    nor take a pending flag with them. With limit, the ring takes that many records and drops the rest, as it
-    does when software never reads it."""
+    dropped holds the sequence numbers of records dropped for a full report queue. Such a drop flags the next
+    record written for the cell, which is the oldest of the QUEUE_RECORDS records waiting in the queue, so an
+    earlier-numbered record than the dropped one. lost holds those of records whose write was answered with an
+    error, which neither carry a flag nor take a pending one with them, so the flag moves to the next record
+    kept. With limit, the ring takes that many records and drops the rest at the head of the queue, as it does
+    when software never reads it, and such a drop flags the next record kept after it.
+
+    A write error of the cell while a flag is pending can move the flag to a record rewritten before the one
+    found here, which depends on when the responses came. That case is not modelled."""
+    sequences = [(first_sequence + offset) & 0xFFFF for offset in range(len(records))]
+    kept_count = 0
+    state = []
+    for sequence in sequences:
+        if sequence in dropped:
+            state.append("queue")
+        elif limit is not None and kept_count >= limit:
+            state.append("ring")
+        elif sequence in lost:
+            state.append("lost")
+        else:
+            state.append("kept")
+            kept_count += 1
+
+    flagged = set()
+    entered = []
+    for position, kind in enumerate(state):
+        if kind == "queue":
+            waiting = entered[-QUEUE_RECORDS:]
+            if len(waiting) < QUEUE_RECORDS:
+                raise ValueError(f"record {sequences[position]} dropped for a full report queue with only "
+                                 f"{len(waiting)} records produced ahead of it")
+            start = waiting[0]
+        else:
+            entered.append(position)
+            if kind != "ring":
+                continue
+            start = position + 1
+        carrier = next((later for later in range(start, len(state)) if state[later] == "kept"), None)
+        if carrier is not None:
+            flagged.add(carrier)
+
     kept = []
-    overflow = 0
-    for offset, record in enumerate(records):
-        sequence = (first_sequence + offset) & 0xFFFF
-        if sequence in dropped or (limit is not None and len(kept) >= limit):
-            overflow = 1
-            continue
-        if sequence in lost:
+    for position, record in enumerate(records):
+        if state[position] != "kept":
             continue
         words = list(record["words"])
-        words[0] |= bits(sequence, 0, 16) | bits(overflow, 24, 1)
-        overflow = 0
-        kept.append(dict(record, words=words, sequence=sequence))
+        words[0] |= bits(sequences[position], 0, 16) | bits(position in flagged, 24, 1)
+        kept.append(dict(record, words=words, sequence=sequences[position]))
     return kept
 
 
