@@ -505,10 +505,11 @@ def spec_checks(spec, case, outdir):
 
 def queue_full_checks(cell, own, reg, expect, outdir):
     """Records dropped for a full report queue: counted, flagged in a later record written, never a
-    stall, and the counters count every record produced. A flag means a record was dropped before its
-    write was issued, and the queue holds eight records from their production until their writes are
-    answered, so when the first flagged record is issued at most eight records older than the first
-    dropped one can still be unanswered."""
+    stall, and the counters count every record produced. The queue holds eight records waiting for
+    their first write, and up to eight record writes of the cell can be outstanding besides. A drop
+    flags the next record written, the oldest of the eight waiting, so the first flagged record has
+    exactly seven records kept between it and the first dropped one, and when it is issued at most
+    sixteen records older than the first dropped one are unanswered."""
     import ykp_ul_records as records
 
     descs = cell["descriptors"]
@@ -528,21 +529,47 @@ def queue_full_checks(cell, own, reg, expect, outdir):
     expect("IRQ_STATUS dropped and error", reg("IRQ_STATUS") & 0x12, 0x12)
     expect("STATUS", reg("STATUS"), 0x01)
 
+    events = read_log(outdir)
+    if events is None:
+        expect("the testbench's AXI log", None, "axi_log.txt")
+        return
+    ring_base = cell["rring_base"]
+    ring_end = ring_base + RECORD_BYTES * (1 << cell["rring_log2"])
     issued = {}
     answered = {}
-    for event in read_log(outdir) or []:
-        if event[0] == "AW" and event[1] == cell["cell"]:
-            issued.setdefault(event[2], []).append(event[4])
+    steps = []
+    for event in events:
+        if event[0] in ("AW", "B") and event[1] == cell["cell"] and ring_base <= event[2] < ring_end:
+            if event[0] == "AW":
+                issued.setdefault(event[2], []).append(event[4])
+                steps.append((event[4], 1, 1))
+            else:
+                steps.append((event[5], 0, -1))
         elif event[0] == "RECORD" and event[1] == cell["cell"]:
             answered[event[2]] = (event[7], event[8])
+
+    # record writes outstanding, a response counted before an address in the same cycle
+    outstanding = 0
+    most = 0
+    for _, _, change in sorted(steps):
+        outstanding += change
+        most = max(most, outstanding)
+    expect("record writes of the cell outstanding at once, at most eight", most <= 8, True)
+
     sequences = set(answered)
     missing = [value for value in range(total) if value not in sequences]
-    if flagged and missing:
-        first_flag = min(issued.get(answered[flagged[0]][1], [0]))
-        pending = [value for value in sequences if value < missing[0] and answered[value][0] > first_flag]
-        expect(f"records older than the first dropped one ({missing[0]}) unanswered when the first flagged record "
-               f"({flagged[0]}) was issued at cycle {first_flag}, at most the queue's eight",
-               pending if len(pending) > 8 else [], [])
+    expect("a sequence number missing from the records written", len(missing) > 0, True)
+    if not flagged or not missing:
+        return
+    first_dropped = missing[0]
+    first_flag = min(issued.get(answered[flagged[0]][1], [0]))
+    between = [value for value in sequences if flagged[0] < value < first_dropped]
+    expect(f"records kept between the first flagged record ({flagged[0]}) and the first dropped one "
+           f"({first_dropped}), the seven queued behind it", len(between), 7)
+    pending = [value for value in sequences if value < first_dropped and answered[value][0] > first_flag]
+    expect(f"records older than the first dropped one ({first_dropped}) unanswered when the first flagged record "
+           f"({flagged[0]}) was issued at cycle {first_flag}, at most eight queued and eight in flight",
+           pending if len(pending) > 16 else [], [])
 
 
 def log_lines(outdir, keyword):
