@@ -562,7 +562,11 @@ def queue_full_checks(cell, own, reg, expect, outdir):
     if not flagged or not missing:
         return
     first_dropped = missing[0]
-    first_flag = min(issued.get(answered[flagged[0]][1], [0]))
+    flag_address = answered[flagged[0]][1]
+    expect(f"write address of the first flagged record ({flagged[0]}) in the log", flag_address in issued, True)
+    if flag_address not in issued:
+        return
+    first_flag = min(issued[flag_address])
     between = [value for value in sequences if flagged[0] < value < first_dropped]
     expect(f"records kept between the first flagged record ({flagged[0]}) and the first dropped one "
            f"({first_dropped}), the seven queued behind it", len(between), 7)
