@@ -73,8 +73,10 @@ module ykp_tb_axi_chk #(
   int unsigned w_beat;
   int unsigned reads_open[2];
   int unsigned ar_total;
+  int unsigned early_write_bursts;
 
   initial ar_total = 0;
+  initial early_write_bursts = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -242,7 +244,10 @@ module ykp_tb_axi_chk #(
       end
       if (wvalid && wready && wlast) begin
         if (aw_lengths.size() != 0) void'(aw_lengths.pop_front());
-        else w_early.push_back(w_beat);
+        else begin
+          w_early.push_back(w_beat);
+          early_write_bursts++;
+        end
       end
 
       if (rvalid && rready) begin

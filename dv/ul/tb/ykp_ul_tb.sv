@@ -819,6 +819,7 @@ module ykp_ul_tb;
 
   // abort of one cell in mid-traffic, while the other runs on
   int unsigned cycles_percent;
+  int unsigned early_writes_min;
   int abort_cell;
   longint unsigned abort_after;
   bit abort_running;
@@ -933,6 +934,11 @@ module ykp_ul_tb;
     dump_registers({case_dir, "/regs.txt"});
     if (item_cycles_max != 0)
       $display("item cycles between records: %0d to %0d", item_cycles_min, item_cycles_max);
+    $display("case: %0d write bursts with their last data beat ahead of their address",
+             u_axi_chk.early_write_bursts);
+    if (early_writes_min != 0)
+      check_true($sformatf("at least %0d write bursts with their data ahead of their address",
+                           early_writes_min), u_axi_chk.early_write_bursts >= early_writes_min);
     if (log_fd != 0) $fclose(log_fd);
     if (records_fd != 0) $fclose(records_fd);
     log_fd = 0;
@@ -1191,6 +1197,7 @@ module ykp_ul_tb;
     if (!$value$plusargs("abort_after=%d", abort_after)) abort_after = 20000;
     if (!$value$plusargs("owner_bit=%d", owner_bit)) owner_bit = 27;
     if (!$value$plusargs("cycles_percent=%d", cycles_percent)) cycles_percent = 100;
+    if (!$value$plusargs("early_writes_min=%d", early_writes_min)) early_writes_min = 0;
     abort_running = 0;
     log_fd = 0;
     records_fd = 0;
