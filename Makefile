@@ -64,7 +64,7 @@ UL_RESET_TESTS := ul_tb_mixed
 UL_VERILATOR_TESTS := ul_layers2
 UL_COST_TESTS := ul_tb_full_band ul_tb_small_items
 # throughput and isolation over 40 subframes, a minute or two each, so not rerun by make coverage
-UL_PERF_TESTS := ul_tp_full_band ul_tp_mixed ul_tp_isolation
+UL_PERF_TESTS := ul_tp_full_band ul_tp_mixed ul_tp_isolation ul_tp_isolation_mixed ul_tp_isolation_w3
 UL_ALL_TESTS := $(UL_TOP_TESTS) $(UL_SLOW_TESTS:ul_%=ulslow_%) $(UL_RESET_TESTS:ul_%=ulreset_%) \
 	$(UL_VERILATOR_TESTS:ul_%=ulvl_%) $(UL_COST_TESTS:ul_%=ulcost_%) $(UL_PERF_TESTS)
 UL_SIM = $(call sim_unit,dv/ul/tb/tb.f,ykp_ul_tb,$(1),ykp_ul_top,)

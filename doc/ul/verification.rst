@@ -60,6 +60,10 @@ Top-level tests
      - throughput cases (a) and (b): both cells post a descriptor every 80,000 cycles for 40 subframes, one 100-resource-block four-layer allocation per cell, or 16 allocations per cell of 1 to 24 resource blocks with 1 to 4 layers, hopping and shortening, at memory latency up to 100 cycles. Every subframe's outputs and records are answered within 80,000 cycles of its ``DRING_PROD`` write, nothing expires or is dropped, and every output burst and record equals the model. The per-item fixed cost is printed
    * - ``ul_tp_isolation``
      - equal weights, cell 0 as in case (a) and cell 1 posting three 100-resource-block four-layer allocations every 80,000 cycles: cell 0 within the bound against the model, and cell 1's grants at least its share less one item over every window of grants while both cells have work
+   * - ``ul_tp_isolation_mixed``
+     - as ``ul_tp_isolation``, with cell 0 carrying the load of case (b): cell 0 within the bound, and cell 1's resource blocks in every span of cell 0 at least what the scheduler's rule, replayed on the same items, grants it less one item
+   * - ``ul_tp_isolation_w3``
+     - weights 1 and 3, cell 0 with 13 allocations of 1 to 10 resource blocks and cell 1 with three full-band allocations per subframe, nothing expiring: cell 1's resource blocks in every span of cell 0 against the replayed rule as above. Both cells fall behind, and cell 0's latency is printed and not checked, because the bound is required at equal weights only
 
 The throughput and isolation tests measured the following in ``make test`` (seed 1, the simulator, memory latency up to 100 cycles without backpressure). The fixed cost is the time from one item's record to the next item's, less the next item's read beats, for items that did not wait for their descriptor. It is measured, not checked, in these tests.
 
@@ -88,6 +92,19 @@ The throughput and isolation tests measured the following in ``make test`` (seed
    * - isolation: cell 1 at least its share less one item
      - worst shortfall 100 resource blocks (one item) over 40 spans with both cells at work; 21,300 resource blocks granted and 27 items expired
      - ``ul_tp_isolation``
+   * - isolation, cell 0 at the load of case (b): cell 0 within 80,000 cycles
+     - not met: 19 of 40 subframes over the bound, worst 82,066 cycles, 173 items of cell 0 expired (listed as a known issue)
+     - ``ul_tp_isolation_mixed``
+   * - isolation, cell 0 at the load of case (b): cell 1 at least the rule's share less one item
+     - met in the 18 spans that count, 200 resource blocks in each as the rule gives, 17 of them in exactly the rule's order
+     - ``ul_tp_isolation_mixed``
+   * - weights 1 and 3: cell 1 at least the rule's share less one item
+     - met in the 29 spans that count, 500 resource blocks in each as the rule gives, all 29 in exactly the rule's order
+     - ``ul_tp_isolation_w3``
+
+In ``ul_tp_isolation_mixed`` the first grid read of cell 0 comes up to 31,619 cycles after its posting, behind the item of cell 1 in progress and two more, and cell 0's items of at most 24 resource blocks cost 334 cycles each over their reads on average.
+
+The share check of ``ul_tp_isolation`` cannot fail with its load. Cell 0 has two items of 100 resource blocks in a span, so even a span of cell 0's grants alone leaves cell 1 short by one item, which is the allowance. The same holds for cell 0 at the load of case (b), about 200 resource blocks. The newer isolation tests therefore replay the scheduler's rule, as ``dv/ul/README.rst`` describes, and strict priority for cell 0 would leave cell 1 two items short of it.
 
 Not built yet: an abort at every pipeline stage with slow memory and re-enable with new rings, and a reset in mid-traffic with bursts in flight on both channels.
 

@@ -850,7 +850,12 @@ def perf_checks(perf, case_path, outdir):
                           f"{sum(values) / len(values):.0f}, worst {max(values)}, best {min(values)} cycles, "
                           f"{sum(1 for value in values if value > budget)} over {budget} (not checked)")
 
-    if share_cell is not None:
+    if share_cell is not None and perf.get("share_replay"):
+        checks_rule, rule_failures, rule_report = share_rule_check(share_cell, cells, items, order, first_read, posted)
+        checks += checks_rule
+        failures += rule_failures
+        report += rule_report
+    elif share_cell is not None:
         checks_share, share_failures, share_report = share_check(share_cell, cells, items, order, first_read,
                                                                  posted, done, regs)
         checks += checks_share
@@ -900,6 +905,106 @@ def share_check(share_cell, cells, items, order, first_read, posted, done, regs)
         failures.append(f"cell {share_cell}: shortfall of {worst:.0f} resource blocks below its share over "
                         f"{spans} spans, more than one item ({largest})")
     return 2, failures, report
+
+
+def rule_grants(quantum, first_cell, costs, starts):
+    """Grants of the scheduler's arbitration rule from a join, both cells eligible: every credit is set
+    to its quantum, a cell that can pay is granted, the cell not granted last wins when both can, and
+    both add their quantum when neither can. costs maps each cell to the costs of its candidates in
+    order, and starts to the candidates that open a new descriptor. Before such a candidate the cell
+    is not eligible for one decision, which sets its credit to zero, and then joins again. Returns
+    the cells granted, until the first cell has no candidate left."""
+    credit = dict(quantum)
+    other = next(cell for cell in quantum if cell != first_cell)
+    last, taken, granted = other, {cell: 0 for cell in quantum}, []
+    waiting, joining = set(), False
+    while taken[first_cell] < len(costs[first_cell]):
+        if joining:
+            credit, joining = dict(quantum), False
+        eligible = [cell for cell in (first_cell, other)
+                    if taken[cell] < len(costs[cell]) and not (taken[cell] in starts[cell] and cell not in waiting)]
+        for cell in quantum:
+            if cell not in eligible:
+                credit[cell] = 0
+        payers = [cell for cell in eligible if credit[cell] >= costs[cell][taken[cell]]]
+        if not payers:
+            for cell in eligible:
+                credit[cell] += quantum[cell]
+        else:
+            pick = payers[0] if len(payers) == 1 else next(cell for cell in payers if cell != last)
+            credit[pick] -= costs[pick][taken[pick]]
+            taken[pick] += 1
+            granted.append(pick)
+            last = pick
+        for cell in quantum:
+            if cell not in eligible and taken[cell] < len(costs[cell]):
+                waiting.add(cell)
+                joining = True
+            elif cell in eligible:
+                waiting.discard(cell)
+    return granted
+
+
+def share_rule_check(share_cell, cells, items, order, first_read, posted):
+    """Grants of the overloaded cell B in each span of the other cell A against the arbitration rule
+    replayed from A's join with the same candidates. The span runs from A's first grant of a
+    descriptor to its last, and counts when B was granted just before it and B had a candidate when
+    A joined: B's next item belongs to the same descriptor as the one before the span, or was posted
+    2,000 cycles before A's descriptor. A grant can precede the item's first read by several items,
+    so the first read does not bound the join. B's resource blocks in the span must reach the rule's
+    less one item of B, and at unequal weights less one quantum of A for each descriptor boundary of
+    B in the span, which the rule costs the heavier cell."""
+    other = next(number for number in cells if number != share_cell)
+    weights = {number: max(1, int(cells[number]["regs"].get("WEIGHT", 1)) & 0xF) for number in cells}
+    quantum = {number: 100 * weights[number] for number in cells}
+    largest = max((items[key]["rb"] for key in order if key[0] == share_cell), default=0)
+    failures, spans, skipped, exact = [], 0, 0, 0
+    worst, worst_span, rule_total, measured_total, shortest = None, None, 0, 0, None
+    for index in range(len(cells[other]["descriptors"])):
+        places = [place for place, key in enumerate(order) if key[:2] == (other, index)]
+        if not places:
+            continue
+        first, last = min(places), max(places)
+        following = [key for key in order[first + 1:] if key[0] == share_cell]
+        if first == 0 or order[first - 1][0] != share_cell or not following or \
+                (following[0][1] != order[first - 1][1] and
+                 posted.get(following[0][:2], 1 << 62) + 2000 > posted.get((other, index), 0)):
+            skipped += 1
+            continue
+        spans += 1
+        window = order[first:last + 1]
+        costs = {other: [items[key]["rb"] for key in window if key[0] == other],
+                 share_cell: [items[key]["rb"] for key in following]}
+        # at equal weights a descriptor boundary leaves the order as it was
+        starts = {other: set(), share_cell: set()}
+        if weights[other] != weights[share_cell]:
+            starts[share_cell] = {place for place, (before, key) in
+                                  enumerate(zip([order[first - 1]] + following, following)) if key[1] != before[1]}
+        granted = rule_grants(quantum, other, costs, starts)
+        rule_share = sum(costs[share_cell][:granted.count(share_cell)])
+        measured = sum(items[key]["rb"] for key in window if key[0] == share_cell)
+        exact += granted == [key[0] for key in window]
+        boundaries = sum(1 for before, key in zip([order[first - 1]] + following, following)
+                         if key in window and key[1] != before[1])
+        allowed = largest + (quantum[other] * boundaries if weights[other] != weights[share_cell] else 0)
+        rule_total += rule_share
+        measured_total += measured
+        if worst is None or rule_share - measured > worst:
+            worst, worst_span = rule_share - measured, (first_read[order[first]], rule_share, measured, allowed)
+        if shortest is None or measured < shortest:
+            shortest = measured
+        if rule_share - measured > allowed:
+            failures.append(f"cell {share_cell}: {measured} resource blocks granted in the span of cell {other} from "
+                            f"cycle {first_read[order[first]]}, the rule gives {rule_share}, allowed shortfall {allowed}")
+    if spans == 0:
+        failures.append(f"cell {share_cell}: no span of cell {other} with both cells at work to compare with the rule")
+        return 1, failures, []
+    report = [f"cell {share_cell} against the arbitration rule at weights {weights[other]} and {weights[share_cell]}: "
+              f"{measured_total} resource blocks granted in {spans} spans of cell {other}, the rule gives "
+              f"{rule_total}; worst shortfall {worst} (span from cycle {worst_span[0]}: rule {worst_span[1]}, "
+              f"granted {worst_span[2]}, allowed {worst_span[3]}), fewest in one span {shortest}; "
+              f"{exact} spans in the rule's exact order, {skipped} spans not counted"]
+    return 1, failures, report
 
 
 def simulate(args, label, outdir, plusargs):
