@@ -63,10 +63,12 @@ UL_SLOW_TESTS := ul_tb_mixed ul_cross4k
 UL_RESET_TESTS := ul_tb_mixed
 UL_VERILATOR_TESTS := ul_layers2
 UL_COST_TESTS := ul_tb_full_band ul_tb_small_items
+# heavy backpressure, so that write data runs ahead of its address
+UL_STALL_TESTS := ul_tb_mixed
 # throughput and isolation over 40 subframes, a minute or two each, so not rerun by make coverage
 UL_PERF_TESTS := ul_tp_full_band ul_tp_mixed ul_tp_isolation ul_tp_isolation_mixed ul_tp_isolation_w3
 UL_ALL_TESTS := $(UL_TOP_TESTS) $(UL_SLOW_TESTS:ul_%=ulslow_%) $(UL_RESET_TESTS:ul_%=ulreset_%) \
-	$(UL_VERILATOR_TESTS:ul_%=ulvl_%) $(UL_COST_TESTS:ul_%=ulcost_%) $(UL_PERF_TESTS)
+	$(UL_VERILATOR_TESTS:ul_%=ulvl_%) $(UL_COST_TESTS:ul_%=ulcost_%) $(UL_PERF_TESTS) $(UL_STALL_TESTS:ul_%=ulstall_%)
 UL_SIM = $(call sim_unit,dv/ul/tb/tb.f,ykp_ul_tb,$(1),ykp_ul_top,)
 
 test:
@@ -113,6 +115,11 @@ $(RESULTS)/ulslow_%.run:
 $(RESULTS)/ulcost_%.run:
 	$(call record,ulcost_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 4 --tag _cost --fixed-cost --plusarg +axi_latency=100 \
 		--plusarg +axi_ready=100 --plusarg +axi_valid=100 --plusarg +axi_interleave=0 --sim-cmd "$(call UL_SIM,4)")
+
+# write data ahead of its address under heavy backpressure; fails unless the protocol checker saw it
+$(RESULTS)/ulstall_%.run:
+	$(call record,ulstall_$*,$(PYTHON) dv/ul/run_ul.py ul_$* --seed 1 --tag _stall --plusarg +axi_ready=30 \
+		--plusarg +axi_valid=40 --plusarg +cycles_percent=300 --plusarg +early_writes_min=1 --sim-cmd "$(call UL_SIM,1)")
 
 # reset in mid-traffic, then the whole case again from the first cycle after reset
 $(RESULTS)/ulreset_%.run:

@@ -64,6 +64,8 @@ Top-level tests
      - as ``ul_tp_isolation``, with cell 0 carrying the load of case (b): cell 0 within the bound, and cell 1's resource blocks in every span of cell 0 at least what the scheduler's rule, replayed on the same items, grants it less one item
    * - ``ul_tp_isolation_w3``
      - weights 1 and 3, cell 0 with 13 allocations of 1 to 10 resource blocks and cell 1 with three full-band allocations per subframe, nothing expiring: cell 1's resource blocks in every span of cell 0 against the replayed rule as above. Both cells fall behind, and cell 0's latency is printed and not checked, because the bound is required at equal weights only
+   * - ``ulstall_tb_mixed``
+     - ``ul_tb_mixed`` with ready 30 % and valid 40 % on every channel, checked against the model, where the protocol checker must see the data of at least one write burst end before its address is taken
 
 The throughput and isolation tests measured the following in ``make test`` (seed 1, the simulator, memory latency up to 100 cycles without backpressure). The fixed cost is the time from one item's record to the next item's, less the next item's read beats, for items that did not wait for their descriptor. It is measured, not checked, in these tests.
 
@@ -102,7 +104,7 @@ The throughput and isolation tests measured the following in ``make test`` (seed
      - met in the 29 spans that count, 500 resource blocks in each as the rule gives, all 29 in exactly the rule's order
      - ``ul_tp_isolation_w3``
 
-In ``ul_tp_isolation_mixed`` the first grid read of cell 0 comes up to 31,619 cycles after its posting, behind the item of cell 1 in progress and two more, and cell 0's items of at most 24 resource blocks cost 334 cycles each over their reads on average.
+In ``ul_tp_isolation_mixed`` the first grid read of cell 0 comes up to 31,619 cycles after its posting, behind the item of cell 1 in progress and two more, and cell 0's items of at most 24 resource blocks cost 334 cycles each over their reads on average. ``ulstall_tb_mixed`` saw 2 write bursts whose data ended before their address was taken.
 
 The share check of ``ul_tp_isolation`` cannot fail with its load. Cell 0 has two items of 100 resource blocks in a span, so even a span of cell 0's grants alone leaves cell 1 short by one item, which is the allowance. The same holds for cell 0 at the load of case (b), about 200 resource blocks. The newer isolation tests therefore replay the scheduler's rule, as ``dv/ul/README.rst`` describes, and strict priority for cell 0 would leave cell 1 two items short of it.
 
