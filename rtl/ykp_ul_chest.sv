@@ -479,32 +479,40 @@ module ykp_ul_chest
   assign est.cell_id = est_head.cell_id;
   assign est_pop = (est.valid && est.ready) || (!est_empty && ctl.abort[est_head.cell_id]);
 
-  // channel of a group, one layer per beat of the smoothing output
-  function automatic logic signed [ChanW-1:0] to_chan(input logic signed [PW-1:0] value,
-                                                      input logic signed [ScaleW-1:0] scale_value);
-    logic signed [ScaleW:0] shift;
-    logic signed [ PW+16:0] wide;
-    shift = (ScaleW + 1)'(scale_value) + (ScaleW + 1)'(1);
-    if (shift > 0) begin
-      wide = ((PW + 17)'(value) + ((PW + 17)'(1) <<< (shift - 1))) >>> shift;
-    end else begin
-      wide = (PW + 17)'(value) <<< (-shift);
-    end
-    if (wide > (PW + 17)'(32767)) return ChanW'(32767);
-    if (wide < -(PW + 17)'(32768)) return -ChanW'(32768);
-    return ChanW'(wide);
-  endfunction
+  // channel of a group, one layer per beat of the smoothing output, shifted in one cycle and
+  // rounded and saturated in the next
+  localparam int unsigned WideW = PW + 17;
 
-  chan_t [NumAntennas-1:0] chan_now;
+  logic chan_right_q;
+  logic [3:0] chan_amount_q;
 
-  always_comb begin
-    for (int a = 0; a < NumAntennas; a++) begin
-      chan_now[a].i = to_chan(smooth_value[a][0], scale_q);
-      chan_now[a].q = to_chan(smooth_value[a][1], scale_q);
+  always_ff @(posedge clk) begin
+    if (stats_done) begin
+      chan_right_q  <= scale >= 0;
+      chan_amount_q <= (scale >= 0) ? 4'(scale) : 4'(-(scale + 6'sd1));
     end
   end
 
-  // chan values registered before the buffer
+  function automatic logic signed [WideW-1:0] shift_chan(
+      input logic signed [PW-1:0] value, input logic right, input logic [3:0] amount);
+    if (right) return WideW'(value) >>> amount;
+    return WideW'(value) <<< amount;
+  endfunction
+
+  function automatic logic signed [ChanW-1:0] to_chan(input logic signed [WideW-1:0] value,
+                                                      input logic right);
+    logic signed [WideW-1:0] wide;
+    wide = right ? (value + WideW'(1)) >>> 1 : value;
+    if (wide > WideW'(32767)) return ChanW'(32767);
+    if (wide < -WideW'(32768)) return -ChanW'(32768);
+    return ChanW'(wide);
+  endfunction
+
+  logic chan_shift_valid_q;
+  logic [LayerW-1:0] chan_shift_layer_q;
+  logic signed [NumAntennas-1:0][1:0][WideW-1:0] chan_shift_q;
+  logic chan_shift_first_q;
+  logic chan_shift_last_q;
   logic chan_push_q;
   logic [LayerW-1:0] chan_layer_q;
   chan_t [NumAntennas-1:0] chan_value_q;
@@ -512,15 +520,34 @@ module ykp_ul_chest
   logic chan_last_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || kill) chan_push_q <= 1'b0;
-    else chan_push_q <= smooth_valid && final_pass;
+    if (!rst_n || kill) begin
+      chan_shift_valid_q <= 1'b0;
+      chan_push_q <= 1'b0;
+    end else begin
+      chan_shift_valid_q <= smooth_valid && final_pass;
+      chan_push_q <= chan_shift_valid_q;
+    end
   end
 
   always_ff @(posedge clk) begin
-    chan_layer_q <= smooth_layer;
-    chan_value_q <= chan_now;
-    chan_first_q <= smooth_group == '0;
-    chan_last_q  <= smooth_group == last_group_q;
+    chan_shift_layer_q <= smooth_layer;
+    chan_shift_first_q <= smooth_group == '0;
+    chan_shift_last_q  <= smooth_group == last_group_q;
+    for (int a = 0; a < NumAntennas; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        chan_shift_q[a][c] <= shift_chan(smooth_value[a][c], chan_right_q, chan_amount_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chan_layer_q <= chan_shift_layer_q;
+    chan_first_q <= chan_shift_first_q;
+    chan_last_q  <= chan_shift_last_q;
+    for (int a = 0; a < NumAntennas; a++) begin
+      chan_value_q[a].i <= to_chan(chan_shift_q[a][0], chan_right_q);
+      chan_value_q[a].q <= to_chan(chan_shift_q[a][1], chan_right_q);
+    end
   end
 
   assign chan_push = chan_push_q && !kill;
@@ -569,7 +596,7 @@ module ykp_ul_chest
   logic pipeline_busy;
 
   assign pipeline_busy = front_busy || rotate_busy || smooth_busy || stats_busy || cordic_busy ||
-      chan_push_q;
+      chan_shift_valid_q || chan_push_q;
   assign load = head_valid && ((state_q == ChestIdle) || kill ||
       ((state_q == ChestWait3) && last_chan_q && !pipeline_busy));
   assign queue_pop = load;

@@ -8,38 +8,57 @@ module ykp_ul_chest_div #(
     input logic start,
     input logic [NumW-1:0] numerator,
     input logic [DenW-1:0] denominator,
+    input logic [DenW+1:0] denominator3,
     output logic done,
     output logic [QuotW-1:0] quotient
 );
 
   localparam int unsigned RemW = DenW + 1;
+  localparam int unsigned TrialW = RemW + 2;
   localparam int unsigned HighW = NumW - QuotW;
   localparam int unsigned CountW = $clog2(QuotW / 2 + 1);
 
-  // restoring division, two quotient bits per cycle; a quotient of 2^QuotW or more saturates
+  // restoring division, two quotient bits per cycle from three trial subtractions side by side;
+  // a quotient of 2^QuotW or more saturates
   logic running_q;
   logic [CountW-1:0] left_q;
   logic [RemW-1:0] rem_q;
   logic [QuotW-3:0] bits_q;
-  logic [DenW-1:0] den_q;
+  logic [TrialW-1:0] den1_q;
+  logic [TrialW-1:0] den2_q;
+  logic [TrialW-1:0] den3_q;
   logic [QuotW-1:0] low_q;
   logic [HighW-1:0] high;
 
   assign high = numerator[NumW-1:QuotW];
 
-  function automatic logic [RemW:0] trial(input logic [RemW-1:0] rem, input logic bit_in,
-                                          input logic [DenW-1:0] den);
-    logic [RemW:0] shifted;
-    shifted = {rem, bit_in};
-    if (shifted >= (RemW + 1)'(den)) return {1'b1, RemW'(shifted - (RemW + 1)'(den))};
-    return {1'b0, shifted[RemW-1:0]};
-  endfunction
+  logic [TrialW-1:0] shifted;
+  logic [TrialW:0] minus1;
+  logic [TrialW:0] minus2;
+  logic [TrialW:0] minus3;
+  logic [1:0] digit;
+  logic [RemW-1:0] rem_next;
 
-  logic [RemW:0] first_step;
-  logic [RemW:0] second_step;
+  assign shifted = {rem_q, low_q[QuotW-1:QuotW-2]};
+  assign minus1  = {1'b0, shifted} - {1'b0, den1_q};
+  assign minus2  = {1'b0, shifted} - {1'b0, den2_q};
+  assign minus3  = {1'b0, shifted} - {1'b0, den3_q};
 
-  assign first_step  = trial(rem_q, low_q[QuotW-1], den_q);
-  assign second_step = trial(first_step[RemW-1:0], low_q[QuotW-2], den_q);
+  always_comb begin
+    if (!minus3[TrialW]) begin
+      digit = 2'd3;
+      rem_next = RemW'(minus3);
+    end else if (!minus2[TrialW]) begin
+      digit = 2'd2;
+      rem_next = RemW'(minus2);
+    end else if (!minus1[TrialW]) begin
+      digit = 2'd1;
+      rem_next = RemW'(minus1);
+    end else begin
+      digit = 2'd0;
+      rem_next = RemW'(shifted);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,17 +83,18 @@ module ykp_ul_chest_div #(
     if (start) begin
       left_q <= CountW'(QuotW / 2);
       rem_q <= RemW'(high);
-      den_q <= denominator;
+      den1_q <= TrialW'(denominator);
+      den2_q <= TrialW'(denominator) << 1;
+      den3_q <= TrialW'(denominator3);
       low_q <= numerator[QuotW-1:0];
       bits_q <= '0;
       quotient <= '1;
     end else if (running_q) begin
       left_q <= left_q - 1'b1;
-      rem_q  <= second_step[RemW-1:0];
+      rem_q  <= rem_next;
       low_q  <= low_q << 2;
-      bits_q <= {bits_q[QuotW-5:0], first_step[RemW], second_step[RemW]};
-      if (left_q == CountW'(1))
-        quotient <= {bits_q[QuotW-3:0], first_step[RemW], second_step[RemW]};
+      bits_q <= {bits_q[QuotW-5:0], digit};
+      if (left_q == CountW'(1)) quotient <= {bits_q, digit};
     end
   end
 

@@ -30,7 +30,7 @@ module ykp_ul_chest_rotate
     output logic busy
 );
 
-  localparam int unsigned Stages = 7;
+  localparam int unsigned Stages = 8;
   localparam int unsigned ProductW = 2 * PW;
   localparam int unsigned IndexW = 12;
   localparam int unsigned TableW = 15;
@@ -194,48 +194,61 @@ module ykp_ul_chest_rotate
     end
   end
 
-  // correlation of neighbouring groups
+  // correlation of neighbouring groups, summed over antennas in a stage of its own
+  logic signed [NumAntennas-1:0][1:0][ProductW:0] sum_q;
   logic signed [1:0][ProductW+2:0] antenna_sum_q;
+  logic [MaxLayers-1:0] hot_q;
 
   always_ff @(posedge clk) begin
+    sum_q <= sum;
     for (int c = 0; c < 2; c++) begin
-      antenna_sum_q[c] <= (ProductW + 3)'($signed(sum[0][c])) + (ProductW + 3)'($signed(sum[1][c]))
-          + (ProductW + 3)'($signed(sum[2][c])) + (ProductW + 3)'($signed(sum[3][c]));
+      antenna_sum_q[c] <= (ProductW + 3)'($signed(sum_q[0][c])) +
+          (ProductW + 3)'($signed(sum_q[1][c])) + (ProductW + 3)'($signed(sum_q[2][c])) +
+          (ProductW + 3)'($signed(sum_q[3][c]));
     end
   end
 
-  // the 48-bit sums are split at bit 24 with the carry taken one cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      hot_q <= '0;
+    end else begin
+      for (int l = 0; l < MaxLayers; l++) begin
+        hot_q[l] <= valid_q[6] && tag_q[6].correlate && tag_q[6].use_previous &&
+            tag_q[6].layer == LayerW'(l);
+      end
+    end
+  end
+
+  // every layer has its own 48-bit sums, split at bit 24 with the carry taken one cycle later
   localparam int unsigned HalfW = CorrW / 2;
   logic signed [MaxLayers-1:0][1:0][HalfW-1:0] corr_low_q;
   logic signed [MaxLayers-1:0][1:0][HalfW-1:0] corr_high_q;
-  logic [1:0] carry_q;
+  logic [MaxLayers-1:0][1:0] carry_q;
   logic signed [1:0][HalfW-1:0] upper_q;
-  logic add_q;
-  logic [LayerW-1:0] add_layer_q;
+  logic [MaxLayers-1:0] add_q;
   logic last_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) upper_q[c] <= HalfW'($signed(antenna_sum_q[c]) >>> HalfW);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || kill) begin
       corr_low_q <= '0;
       corr_high_q <= '0;
-      add_q <= 1'b0;
+      add_q <= '0;
       carry_q <= '0;
     end else begin
-      add_q <= valid_q[6] && tag_q[6].correlate && tag_q[6].use_previous;
-      add_layer_q <= tag_q[6].layer;
-      if (valid_q[6] && tag_q[6].correlate && tag_q[6].use_previous) begin
+      add_q <= hot_q;
+      for (int l = 0; l < MaxLayers; l++) begin
         for (int c = 0; c < 2; c++) begin
-          logic [HalfW:0] low_sum;
-          low_sum = {1'b0, corr_low_q[tag_q[6].layer][c]} + {1'b0, antenna_sum_q[c][HalfW-1:0]};
-          corr_low_q[tag_q[6].layer][c] <= low_sum[HalfW-1:0];
-          carry_q[c] <= low_sum[HalfW];
-          upper_q[c] <= HalfW'($signed(antenna_sum_q[c]) >>> HalfW);
-        end
-      end
-      if (add_q) begin
-        for (int c = 0; c < 2; c++) begin
-          corr_high_q[add_layer_q][c] <= corr_high_q[add_layer_q][c] + upper_q[c] +
-              HalfW'(carry_q[c]);
+          if (hot_q[l]) begin
+            {carry_q[l][c], corr_low_q[l][c]} <= {1'b0, corr_low_q[l][c]} +
+                {1'b0, antenna_sum_q[c][HalfW-1:0]};
+          end
+          if (add_q[l]) begin
+            corr_high_q[l][c] <= corr_high_q[l][c] + upper_q[c] + HalfW'(carry_q[l][c]);
+          end
         end
       end
     end
@@ -252,7 +265,7 @@ module ykp_ul_chest_rotate
       last_q <= 1'b0;
       corr_done <= 1'b0;
     end else begin
-      last_q <= valid_q[6] && tag_q[6].correlate && tag_q[6].last;
+      last_q <= valid_q[7] && tag_q[7].correlate && tag_q[7].last;
       corr_done <= last_q;
     end
   end

@@ -40,16 +40,22 @@ module ykp_ul_chest_stats
   localparam int unsigned PowerNumW = PowerSumW + 10;
   localparam int unsigned PowerDenW = 18;
 
-  // residual and smoothed squares
-  logic signed [NumAntennas-1:0][1:0][  EW-1:0] residual;
+  // residual and smoothed values registered ahead of the squares
+  localparam int unsigned Stages = 5;
+  localparam int unsigned SquareStage = 4;
+
+  logic signed [NumAntennas-1:0][1:0][  EW-1:0] residual_q;
+  logic signed [NumAntennas-1:0][1:0][  PW-1:0] smooth_q;
   logic signed [NumAntennas-1:0][1:0][2*EW-1:0] residual_square;
   logic signed [NumAntennas-1:0][1:0][2*PW-1:0] smooth_square;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int a = 0; a < NumAntennas; a++) begin
-      for (int c = 0; c < 2; c++)
-      residual[a][c] = EW'($signed(in_centre[a][c])) - EW'($signed(in_smooth[a][c]));
+      for (int c = 0; c < 2; c++) begin
+        residual_q[a][c] <= EW'($signed(in_centre[a][c])) - EW'($signed(in_smooth[a][c]));
+      end
     end
+    smooth_q <= in_smooth;
   end
 
   for (genvar a = 0; a < NumAntennas; a++) begin : g_square
@@ -60,8 +66,8 @@ module ykp_ul_chest_stats
           .Stages(3)
       ) u_residual (
           .clk(clk),
-          .a(residual[a][c]),
-          .b(residual[a][c]),
+          .a(residual_q[a][c]),
+          .b(residual_q[a][c]),
           .product(residual_square[a][c])
       );
       ykp_fe_mult #(
@@ -70,17 +76,17 @@ module ykp_ul_chest_stats
           .Stages(3)
       ) u_smooth (
           .clk(clk),
-          .a(in_smooth[a][c]),
-          .b(in_smooth[a][c]),
+          .a(smooth_q[a][c]),
+          .b(smooth_q[a][c]),
           .product(smooth_square[a][c])
       );
     end
   end
 
-  localparam int unsigned Stages = 3;
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0] last_q;
   logic [Stages-1:0][LayerW-1:0] layer_q;
+  logic [MaxLayers-1:0] layer_hot_q;
   logic [16:0] weight_q;
 
   always_ff @(posedge clk) begin
@@ -95,14 +101,19 @@ module ykp_ul_chest_stats
 
   always_ff @(posedge clk) begin
     layer_q <= {layer_q[Stages-2:0], in_layer};
+    for (int l = 0; l < MaxLayers; l++) begin
+      layer_hot_q[l] <= valid_q[SquareStage-1] && layer_q[SquareStage-1] == LayerW'(l);
+    end
   end
 
-  // accumulation
+  // sums of the squares over antennas, then accumulation
   logic [NoiseSumW-1:0] noise_sum_q;
   logic [MaxLayers-1:0][PowerSumW-1:0] power_sum_q;
   logic [WeightSumW-1:0] weight_sum_q;
   logic [2*EW+2:0] residual_total;
   logic [2*PW+2:0] smooth_total;
+  logic [2*EW+2:0] residual_total_q;
+  logic [2*PW+2:0] smooth_total_q;
 
   always_comb begin
     residual_total = '0;
@@ -116,6 +127,8 @@ module ykp_ul_chest_stats
   end
 
   always_ff @(posedge clk) begin
+    residual_total_q <= residual_total;
+    smooth_total_q <= smooth_total;
     weight_q <= noise_weight(spacing, in_count, in_neighbours);
   end
 
@@ -126,33 +139,37 @@ module ykp_ul_chest_stats
       weight_sum_q <= '0;
     end else begin
       if (valid_q[0] && layer_q[0] == '0) weight_sum_q <= weight_sum_q + WeightSumW'(weight_q);
-      if (valid_q[2]) begin
-        noise_sum_q <= noise_sum_q + NoiseSumW'(residual_total);
-        power_sum_q[layer_q[2]] <= power_sum_q[layer_q[2]] + PowerSumW'(smooth_total);
+      if (valid_q[SquareStage]) noise_sum_q <= noise_sum_q + NoiseSumW'(residual_total_q);
+      for (int l = 0; l < MaxLayers; l++) begin
+        if (layer_hot_q[l]) power_sum_q[l] <= power_sum_q[l] + PowerSumW'(smooth_total_q);
       end
     end
   end
 
-  // divisions
+  // divisions; the denominators settle while the last squares drain
   logic divide_q;
   logic [4:0] div_done;
   logic [QuotW-1:0] noise_quot;
   logic [MaxLayers-1:0][QuotW-1:0] power_quot;
-  logic [NoiseDenW-1:0] noise_den;
-  logic [PowerDenW-1:0] power_den;
+  logic [NoiseDenW-1:0] noise_den_q;
+  logic [PowerDenW-1:0] power_den_q;
+  logic [NoiseDenW+1:0] noise_den3_q;
+  logic [PowerDenW+1:0] power_den3_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) divide_q <= 1'b0;
-    else divide_q <= last_q[2];
+    else divide_q <= last_q[Stages-1];
   end
 
-  always_comb begin
-    noise_den = '0;
+  always_ff @(posedge clk) begin
+    noise_den_q <= '0;
     for (int l = 1; l <= MaxLayers; l++) begin
-      if (layers == LayerCountW'(l)) noise_den = NoiseDenW'(weight_sum_q) * NoiseDenW'(l);
+      if (layers == LayerCountW'(l)) noise_den_q <= NoiseDenW'(weight_sum_q) * NoiseDenW'(l);
     end
-    power_den = ((spacing == 3'd3) || (spacing == 3'd6)) ?
+    power_den_q <= ((spacing == 3'd3) || (spacing == 3'd6)) ?
         PowerDenW'(groups) * PowerDenW'(81) : PowerDenW'(groups) << 6;
+    noise_den3_q <= (NoiseDenW + 2)'(noise_den_q) + ((NoiseDenW + 2)'(noise_den_q) << 1);
+    power_den3_q <= (PowerDenW + 2)'(power_den_q) + ((PowerDenW + 2)'(power_den_q) << 1);
   end
 
   ykp_ul_chest_div #(
@@ -164,7 +181,8 @@ module ykp_ul_chest_stats
       .rst_n(rst_n && !kill),
       .start(divide_q),
       .numerator({noise_sum_q, 20'd0}),
-      .denominator(noise_den),
+      .denominator(noise_den_q),
+      .denominator3(noise_den3_q),
       .done(div_done[4]),
       .quotient(noise_quot)
   );
@@ -179,7 +197,8 @@ module ykp_ul_chest_stats
         .rst_n(rst_n && !kill),
         .start(divide_q),
         .numerator({power_sum_q[l], 10'd0}),
-        .denominator(power_den),
+        .denominator(power_den_q),
+        .denominator3(power_den3_q),
         .done(div_done[l]),
         .quotient(power_quot[l])
     );
@@ -219,65 +238,87 @@ module ykp_ul_chest_stats
   end
 
   // floor, scale and sigma, over three cycles
-  function automatic logic [QuotW-1:0] largest(input logic [MaxLayers-1:0][QuotW-1:0] values);
-    logic [QuotW-1:0] result;
-    result = '0;
-    for (int l = 0; l < MaxLayers; l++) if (values[l] > result) result = values[l];
-    return result;
+  function automatic logic [5:0] bit_length(input logic [QuotW-1:0] value);
+    logic [5:0] length;
+    length = '0;
+    for (int b = 0; b < QuotW; b++) begin
+      if (value[b]) length = 6'(b + 1);
+    end
+    return length;
   endfunction
 
+  function automatic logic [5:0] longer(input logic [5:0] a, input logic [5:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // the bit length of the largest value is the largest bit length, and the scale follows the
+  // noise where it exceeds every layer, so that sigma stays below saturation
   logic [QuotW-1:0] floored_q;
-  logic [QuotW-1:0] peak_q;
+  logic [5:0] peak_length_q;
   logic [1:0] step_q;
   logic signed [ScaleW-1:0] scale_q;
-  logic signed [ScaleW:0] exponent_q;
+  logic [MaxLayers-1:0][5:0] power_length;
+  logic [5:0] noise_length;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) step_q <= '0;
     else step_q <= {step_q[0], finish_q};
   end
 
-  logic [QuotW-1:0] floored;
-  logic [QuotW-1:0] strongest;
+  always_comb begin
+    noise_length = longer(bit_length(noise_hold_q), bit_length(QuotW'(noise_floor)));
+    for (int l = 0; l < MaxLayers; l++) power_length[l] = bit_length(power_hold_q[l]);
+  end
 
-  assign floored   = (noise_hold_q > QuotW'(noise_floor)) ? noise_hold_q : QuotW'(noise_floor);
-  assign strongest = largest(power_hold_q);
-
-  // the scale follows the noise where it exceeds every layer, so sigma stays below saturation
   always_ff @(posedge clk) begin
     if (finish_q) begin
-      floored_q <= floored;
-      peak_q <= (floored > strongest) ? floored : strongest;
+      floored_q <= (noise_hold_q > QuotW'(noise_floor)) ? noise_hold_q : QuotW'(noise_floor);
+      peak_length_q <= longer(
+          longer(
+              noise_length, longer(power_length[0], power_length[1])
+          ),
+          longer(
+              power_length[2], power_length[3])
+      );
     end
   end
 
+  // sigma is shifted in the first cycle and rounded and saturated in the second
+  logic signed [ScaleW-1:0] scale_now;
+  logic signed [ScaleW:0] exponent;
+  logic right_q;
+  logic [QuotW-1:0] shifted_q;
+  logic over_q;
+
+  assign scale_now = ScaleW'(($signed({1'b0, peak_length_q}) - 7'sd31) >>> 1);
+  assign exponent  = (ScaleW + 1)'(8) + ((ScaleW + 1)'(scale_now) <<< 1);
 
   always_ff @(posedge clk) begin
     if (step_q[0]) begin
-      logic [5:0] length;
-      length = '0;
-      for (int b = 0; b < QuotW; b++) begin
-        if (peak_q[b]) length = 6'(b + 1);
+      logic [QuotW+24:0] wide;
+      scale_q <= scale_now;
+      right_q <= exponent > 0;
+      if (exponent > 0) begin
+        shifted_q <= floored_q >> (exponent - 1);
+        over_q <= 1'b0;
+      end else begin
+        wide = (QuotW + 25)'(floored_q) << (-exponent);
+        shifted_q <= QuotW'(wide[SigmaW-1:0]);
+        over_q <= wide[QuotW+24:SigmaW] != '0;
       end
-      scale_q <= ScaleW'(($signed({1'b0, length}) - 7'sd31) >>> 1);
-      exponent_q <= (ScaleW + 1)'(8) + (ScaleW + 1)'(ScaleW'(($signed(
-          {1'b0, length}
-      ) - 7'sd31) >>> 1) <<< 1);
     end
   end
 
-  function automatic logic [SigmaW-1:0] to_sigma(input logic [QuotW-1:0] value,
-                                                 input logic signed [ScaleW:0] shift);
-    logic [QuotW+24:0] wide;
+  function automatic logic [SigmaW-1:0] to_sigma(input logic [QuotW-1:0] value, input logic right,
+                                                 input logic over);
     logic [QuotW:0] rounded;
-    if (shift > 0) begin
-      rounded = ({1'b0, value} + ((QuotW + 1)'(1) << (shift - 1))) >> shift;
+    if (right) begin
+      rounded = ({1'b0, value} + (QuotW + 1)'(1)) >> 1;
       if (rounded > (QuotW + 1)'({SigmaW{1'b1}})) return '1;
       return SigmaW'(rounded);
     end
-    wide = (QuotW + 25)'(value) << (-shift);
-    if (wide > (QuotW + 25)'({SigmaW{1'b1}})) return '1;
-    return SigmaW'(wide);
+    if (over) return '1;
+    return SigmaW'(value);
   endfunction
 
   function automatic logic [NoiseW-1:0] clamp32(input logic [QuotW-1:0] value);
@@ -295,7 +336,7 @@ module ykp_ul_chest_stats
       noise <= clamp32(floored_q);
       for (int l = 0; l < MaxLayers; l++) power[l] <= clamp32(power_hold_q[l]);
       scale <= scale_q;
-      sigma <= to_sigma(floored_q, exponent_q);
+      sigma <= to_sigma(shifted_q, right_q, over_q);
     end
   end
 
