@@ -95,6 +95,23 @@ module ykp_ul_chest_cordic
     end
   end
 
+  // value plus or minus the shifted operand, with the upper half formed for both carries
+  localparam int unsigned LowW = XW / 2;
+  localparam int unsigned UpW = XW - LowW;
+
+  function automatic logic signed [XW-1:0] step_add(
+      input logic signed [XW-1:0] value, input logic signed [XW-1:0] operand, input logic subtract);
+    logic [ XW-1:0] addend;
+    logic [ LowW:0] low;
+    logic [UpW-1:0] up_plain;
+    logic [UpW-1:0] up_carry;
+    addend = subtract ? ~operand : operand;
+    low = {1'b0, value[LowW-1:0]} + {1'b0, addend[LowW-1:0]} + (LowW + 1)'(subtract);
+    up_plain = value[XW-1:LowW] + addend[XW-1:LowW];
+    up_carry = value[XW-1:LowW] + addend[XW-1:LowW] + UpW'(1);
+    return {low[LowW] ? up_carry : up_plain, low[LowW-1:0]};
+  endfunction
+
   // load one layer after the other, then iterate all layers together
   always_ff @(posedge clk) begin
     unique case (state_q)
@@ -131,15 +148,9 @@ module ykp_ul_chest_cordic
         iteration_q <= iteration_q + 5'd1;
         angle_q <= AccW'(cordic_step(spacing, iteration_q + 5'd1));
         for (int l = 0; l < MaxLayers; l++) begin
-          if (!y_q[l][XW-1]) begin
-            x_q[l]   <= $signed(x_q[l]) + ($signed(y_q[l]) >>> iteration_q);
-            y_q[l]   <= $signed(y_q[l]) - ($signed(x_q[l]) >>> iteration_q);
-            acc_q[l] <= acc_q[l] + angle_q;
-          end else begin
-            x_q[l]   <= $signed(x_q[l]) - ($signed(y_q[l]) >>> iteration_q);
-            y_q[l]   <= $signed(y_q[l]) + ($signed(x_q[l]) >>> iteration_q);
-            acc_q[l] <= acc_q[l] - angle_q;
-          end
+          x_q[l]   <= step_add(x_q[l], $signed(y_q[l]) >>> iteration_q, y_q[l][XW-1]);
+          y_q[l]   <= step_add(y_q[l], $signed(x_q[l]) >>> iteration_q, !y_q[l][XW-1]);
+          acc_q[l] <= y_q[l][XW-1] ? acc_q[l] - angle_q : acc_q[l] + angle_q;
         end
       end
       default: ;

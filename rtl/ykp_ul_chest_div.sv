@@ -32,28 +32,49 @@ module ykp_ul_chest_div #(
 
   assign high = numerator[NumW-1:QuotW];
 
+  // each trial subtraction is split in halves, the upper half formed for both borrows
+  localparam int unsigned LowW = TrialW / 2;
+  localparam int unsigned UpW = TrialW - LowW;
+
   logic [TrialW-1:0] shifted;
-  logic [TrialW:0] minus1;
-  logic [TrialW:0] minus2;
-  logic [TrialW:0] minus3;
+  logic [2:0][TrialW-1:0] trial_den;
+  logic [2:0][UpW:0] trial_up_plus1_q;
+  logic [2:0] below;
+  logic [2:0][RemW-1:0] trial_rem;
   logic [1:0] digit;
   logic [RemW-1:0] rem_next;
 
-  assign shifted = {rem_q, low_q[QuotW-1:QuotW-2]};
-  assign minus1  = {1'b0, shifted} - {1'b0, den1_q};
-  assign minus2  = {1'b0, shifted} - {1'b0, den2_q};
-  assign minus3  = {1'b0, shifted} - {1'b0, den3_q};
+  assign shifted   = {rem_q, low_q[QuotW-1:QuotW-2]};
+  assign trial_den = {den3_q, den2_q, den1_q};
 
   always_comb begin
-    if (!minus3[TrialW]) begin
+    for (int t = 0; t < 3; t++) begin
+      logic [ LowW:0] low;
+      logic [  UpW:0] up_plain;
+      logic [UpW+1:0] up_borrow;
+      low = {1'b0, shifted[LowW-1:0]} - {1'b0, trial_den[t][LowW-1:0]};
+      up_plain = {1'b0, shifted[TrialW-1:LowW]} - {1'b0, trial_den[t][TrialW-1:LowW]};
+      up_borrow = {2'b0, shifted[TrialW-1:LowW]} - {1'b0, trial_up_plus1_q[t]};
+      if (low[LowW]) begin
+        below[t] = up_borrow[UpW+1];
+        trial_rem[t] = RemW'({up_borrow[UpW-1:0], low[LowW-1:0]});
+      end else begin
+        below[t] = up_plain[UpW];
+        trial_rem[t] = RemW'({up_plain[UpW-1:0], low[LowW-1:0]});
+      end
+    end
+  end
+
+  always_comb begin
+    if (!below[2]) begin
       digit = 2'd3;
-      rem_next = RemW'(minus3);
-    end else if (!minus2[TrialW]) begin
+      rem_next = trial_rem[2];
+    end else if (!below[1]) begin
       digit = 2'd2;
-      rem_next = RemW'(minus2);
-    end else if (!minus1[TrialW]) begin
+      rem_next = trial_rem[1];
+    end else if (!below[0]) begin
       digit = 2'd1;
-      rem_next = RemW'(minus1);
+      rem_next = trial_rem[0];
     end else begin
       digit = 2'd0;
       rem_next = RemW'(shifted);
@@ -86,6 +107,9 @@ module ykp_ul_chest_div #(
       den1_q <= TrialW'(denominator);
       den2_q <= TrialW'(denominator) << 1;
       den3_q <= TrialW'(denominator3);
+      trial_up_plus1_q[0] <= (UpW + 1)'(denominator >> LowW) + (UpW + 1)'(1);
+      trial_up_plus1_q[1] <= (UpW + 1)'((TrialW'(denominator) << 1) >> LowW) + (UpW + 1)'(1);
+      trial_up_plus1_q[2] <= (UpW + 1)'(denominator3 >> LowW) + (UpW + 1)'(1);
       low_q <= numerator[QuotW-1:0];
       bits_q <= '0;
       quotient <= '1;

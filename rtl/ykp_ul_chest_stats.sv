@@ -41,7 +41,7 @@ module ykp_ul_chest_stats
   localparam int unsigned PowerDenW = 18;
 
   // residual and smoothed values registered ahead of the squares
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 6;
   localparam int unsigned SquareStage = 4;
 
   logic signed [NumAntennas-1:0][1:0][  EW-1:0] residual_q;
@@ -107,13 +107,11 @@ module ykp_ul_chest_stats
   end
 
   // sums of the squares over antennas, then accumulation
-  logic [NoiseSumW-1:0] noise_sum_q;
-  logic [MaxLayers-1:0][PowerSumW-1:0] power_sum_q;
-  logic [WeightSumW-1:0] weight_sum_q;
   logic [2*EW+2:0] residual_total;
   logic [2*PW+2:0] smooth_total;
   logic [2*EW+2:0] residual_total_q;
   logic [2*PW+2:0] smooth_total_q;
+  logic [WeightSumW-1:0] weight_sum_q;
 
   always_comb begin
     residual_total = '0;
@@ -132,18 +130,63 @@ module ykp_ul_chest_stats
     weight_q <= noise_weight(spacing, in_count, in_neighbours);
   end
 
+  // the sums are split in halves, the upper half taking the carry a cycle later
+  localparam int unsigned NoiseHalfW = NoiseSumW / 2;
+  localparam int unsigned PowerHalfW = PowerSumW / 2;
+
+  logic [NoiseHalfW-1:0] noise_low_q;
+  logic [NoiseHalfW-1:0] noise_high_q;
+  logic [NoiseHalfW-1:0] noise_upper_q;
+  logic noise_carry_q;
+  logic noise_add_q;
+  logic [MaxLayers-1:0][PowerHalfW-1:0] power_low_q;
+  logic [MaxLayers-1:0][PowerHalfW-1:0] power_high_q;
+  logic [PowerHalfW-1:0] power_upper_q;
+  logic [MaxLayers-1:0] power_carry_q;
+  logic [MaxLayers-1:0] power_add_q;
+  logic [NoiseSumW-1:0] noise_sum;
+  logic [MaxLayers-1:0][PowerSumW-1:0] power_sum;
+
+  always_ff @(posedge clk) begin
+    noise_upper_q <= NoiseHalfW'(residual_total_q >> NoiseHalfW);
+    power_upper_q <= PowerHalfW'(smooth_total_q >> PowerHalfW);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear || kill) begin
-      noise_sum_q  <= '0;
-      power_sum_q  <= '0;
-      weight_sum_q <= '0;
+      noise_low_q   <= '0;
+      noise_high_q  <= '0;
+      noise_carry_q <= 1'b0;
+      noise_add_q   <= 1'b0;
+      power_low_q   <= '0;
+      power_high_q  <= '0;
+      power_carry_q <= '0;
+      power_add_q   <= '0;
+      weight_sum_q  <= '0;
     end else begin
       if (valid_q[0] && layer_q[0] == '0) weight_sum_q <= weight_sum_q + WeightSumW'(weight_q);
-      if (valid_q[SquareStage]) noise_sum_q <= noise_sum_q + NoiseSumW'(residual_total_q);
+      noise_add_q <= valid_q[SquareStage];
+      if (valid_q[SquareStage]) begin
+        {noise_carry_q, noise_low_q} <= {1'b0, noise_low_q} +
+            {1'b0, residual_total_q[NoiseHalfW-1:0]};
+      end
+      if (noise_add_q) noise_high_q <= noise_high_q + noise_upper_q + NoiseHalfW'(noise_carry_q);
+      power_add_q <= layer_hot_q;
       for (int l = 0; l < MaxLayers; l++) begin
-        if (layer_hot_q[l]) power_sum_q[l] <= power_sum_q[l] + PowerSumW'(smooth_total_q);
+        if (layer_hot_q[l]) begin
+          {power_carry_q[l], power_low_q[l]} <= {1'b0, power_low_q[l]} +
+              {1'b0, smooth_total_q[PowerHalfW-1:0]};
+        end
+        if (power_add_q[l]) begin
+          power_high_q[l] <= power_high_q[l] + power_upper_q + PowerHalfW'(power_carry_q[l]);
+        end
       end
     end
+  end
+
+  always_comb begin
+    noise_sum = {noise_high_q, noise_low_q};
+    for (int l = 0; l < MaxLayers; l++) power_sum[l] = {power_high_q[l], power_low_q[l]};
   end
 
   // divisions; the denominators settle while the last squares drain
@@ -180,7 +223,7 @@ module ykp_ul_chest_stats
       .clk(clk),
       .rst_n(rst_n && !kill),
       .start(divide_q),
-      .numerator({noise_sum_q, 20'd0}),
+      .numerator({noise_sum, 20'd0}),
       .denominator(noise_den_q),
       .denominator3(noise_den3_q),
       .done(div_done[4]),
@@ -196,7 +239,7 @@ module ykp_ul_chest_stats
         .clk(clk),
         .rst_n(rst_n && !kill),
         .start(divide_q),
-        .numerator({power_sum_q[l], 10'd0}),
+        .numerator({power_sum[l], 10'd0}),
         .denominator(power_den_q),
         .denominator3(power_den3_q),
         .done(div_done[l]),
