@@ -141,24 +141,60 @@ module ykp_ul_chest
     else clear_q <= load;
   end
 
-  // input join
-  logic dmrs_drop;
+  // input join; the reference values wait in a small fifo, so that neither ready depends on the
+  // other stream's valid
+  typedef struct packed {
+    cell_t cell_id;
+    logic  last;
+    ref_t  value;
+  } ref_entry_t;
+
+  ref_entry_t ref_push_entry;
+  ref_entry_t ref_head;
+  logic ref_push;
+  logic ref_pop;
+  logic ref_empty;
+  logic ref_full;
   logic ref_drop;
+  logic ref_ready;
+  logic dmrs_drop;
   logic running;
+  logic run_ok;
   logic credit;
   logic accept;
   logic [ScW-1:0] k_q;
   logic [2:0] kmod_q;
   logic pass_end;
   logic [1:0] pass_now;
+  logic [NumCells-1:0][SmallCountW-1:0] ref_cells_q;
 
-  assign dmrs_drop = dmrs.valid && ctl.abort[dmrs.cell_id];
-  assign ref_drop = refseq.valid && ctl.abort[refseq.cell_id];
+  assign ref_push_entry = '{cell_id: refseq.cell_id, last: refseq.last, value: refseq.value};
+  assign ref_push = refseq.valid && !ref_full && !ctl.abort[refseq.cell_id];
+  assign refseq.ready = !ref_full;
+
+  ykp_fe_fifo #(
+      .Width($bits(ref_entry_t)),
+      .Depth(SmallDepth)
+  ) u_ref_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .push(ref_push),
+      .push_data(ref_push_entry),
+      .pop(ref_pop),
+      .pop_data(ref_head),
+      .empty(ref_empty),
+      .full(ref_full)
+  );
+
+  assign ref_drop = !ref_empty && ctl.abort[ref_head.cell_id];
+  assign ref_ready = !ref_empty && !ctl.abort[ref_head.cell_id];
+  assign dmrs_drop = ctl.abort[dmrs.cell_id];
   assign running = (state_q == ChestRun1) || (state_q == ChestRun2) || (state_q == ChestRun3);
-  assign accept = running && !kill && credit && dmrs.valid && refseq.valid && !dmrs_drop &&
-      !ref_drop;
-  assign dmrs.ready = accept || dmrs_drop;
-  assign refseq.ready = accept || ref_drop;
+  assign run_ok = running && !kill && credit && ref_ready;
+  assign accept = run_ok && dmrs.valid && !dmrs_drop;
+  assign dmrs.ready = run_ok || dmrs_drop;
+  assign ref_pop = accept || ref_drop;
   assign pass_end = accept && (k_q == last_k_q);
   assign pass_now = (state_q == ChestRun1) ? 2'd1 : (state_q == ChestRun2) ? 2'd2 : 2'd3;
 
@@ -203,7 +239,7 @@ module ykp_ul_chest
       .in_valid(accept),
       .in_pass(pass_now),
       .in_data(dmrs.data),
-      .in_ref(refseq.value),
+      .in_ref(ref_head.value),
       .out_valid(front_valid),
       .out_pass(front_pass),
       .out_group(front_group),
@@ -640,6 +676,7 @@ module ykp_ul_chest
     if (!rst_n) begin
       slope_cells_q <= '0;
       est_cells_q   <= '0;
+      ref_cells_q   <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         slope_cells_q[c] <= SmallCountW'(count_step(
@@ -652,6 +689,11 @@ module ykp_ul_chest
             est_push && cell_q == cell_t'(c),
             est_pop && est_head.cell_id == cell_t'(c)
         ));
+        ref_cells_q[c] <= SmallCountW'(count_step(
+            ChanCountW'(ref_cells_q[c]),
+            ref_push && refseq.cell_id == cell_t'(c),
+            ref_pop && !ref_empty && ref_head.cell_id == cell_t'(c)
+        ));
       end
     end
   end
@@ -659,11 +701,12 @@ module ykp_ul_chest
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
       ctl.chest_busy[c] = queue_busy[c] || (active && cell_q == cell_t'(c)) ||
-          (slope_cells_q[c] != '0) || (est_cells_q[c] != '0) || chan_busy[c];
+          (slope_cells_q[c] != '0) || (est_cells_q[c] != '0) || (ref_cells_q[c] != '0) ||
+          chan_busy[c];
     end
   end
 
   logic unused_dmrs;
-  assign unused_dmrs = ^{dmrs.pass, dmrs.last, refseq.last, dmrs.cell_id, refseq.cell_id};
+  assign unused_dmrs = ^{dmrs.pass, dmrs.last, ref_head.last};
 
 endmodule

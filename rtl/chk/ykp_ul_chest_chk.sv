@@ -17,6 +17,8 @@ module ykp_ul_chest_chk
     input logic pass_end,
     input logic [1:0] pass_now,
     input cell_t cell_q,
+    input cell_t ref_cell,
+    input logic ref_last,
     input logic [FillW-1:0] reserved
 );
 
@@ -88,11 +90,11 @@ module ykp_ul_chest_chk
 
   // inputs belong to the item and pass in progress
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> dmrs.cell_id == cell_q && refseq.cell_id == cell_q && dmrs.pass == pass_now)
+      accept |-> dmrs.cell_id == cell_q && ref_cell == cell_q && dmrs.pass == pass_now)
   else $error("DMRS beat or reference value of another item or pass");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> dmrs.last == pass_end && refseq.last == pass_end)
+      accept |-> dmrs.last == pass_end && ref_last == pass_end)
   else $error("pass length differs from the item's subcarriers");
 
   // groups in the chan buffer and groups begun never exceed its slots
@@ -122,5 +124,7 @@ bind ykp_ul_chest ykp_ul_chest_chk u_chk (
     .pass_end(pass_end),
     .pass_now(pass_now),
     .cell_q(cell_q),
+    .ref_cell(ref_head.cell_id),
+    .ref_last(ref_head.last),
     .reserved(reserved)
 );
