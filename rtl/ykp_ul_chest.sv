@@ -352,6 +352,7 @@ module ykp_ul_chest
 
   // noise and power
   logic stats_done;
+  logic stats_soon;
   logic [NoiseW-1:0] noise;
   logic [MaxLayers-1:0][PowerW-1:0] power;
   logic signed [ScaleW-1:0] scale;
@@ -377,6 +378,7 @@ module ykp_ul_chest
       .in_smooth(smooth_value),
       .in_centre(centre_value),
       .done(stats_done),
+      .soon(stats_soon),
       .noise(noise),
       .power(power),
       .scale(scale),
@@ -492,7 +494,9 @@ module ykp_ul_chest
     end
   end
 
-  assign est_push = est_ready_q && (state_q == ChestWait2) && !est_full && !kill;
+  logic est_sent_q;
+
+  assign est_push = est_ready_q && !est_sent_q && !est_full && !kill && active;
   assign est_push_entry = '{cell_id: cell_q, est: est_value_q};
 
   ykp_fe_fifo #(
@@ -630,11 +634,16 @@ module ykp_ul_chest
   // sequence of passes
   logic last_chan_q;
   logic pipeline_busy;
+  logic item_end;
+  logic pass3_go;
 
   assign pipeline_busy = front_busy || rotate_busy || smooth_busy || stats_busy || cordic_busy ||
       chan_shift_valid_q || chan_push_q;
-  assign load = head_valid && ((state_q == ChestIdle) || kill ||
-      ((state_q == ChestWait3) && last_chan_q && !pipeline_busy));
+  assign item_end = (state_q == ChestWait3) && last_chan_q && est_sent_q && !pipeline_busy;
+  // pass 3 starts up to 16 cycles before the scale is known, because its first chan value comes at
+  // least 24 cycles after its first DMRS beat; the checker asserts the order
+  assign pass3_go = (est_ready_q || stats_soon) && !front_busy && !rotate_busy && !smooth_busy;
+  assign load = head_valid && ((state_q == ChestIdle) || kill || item_end);
   assign queue_pop = load;
 
   always_ff @(posedge clk) begin
@@ -642,25 +651,28 @@ module ykp_ul_chest
       state_q <= ChestIdle;
       slope_ready_q <= 1'b0;
       est_ready_q <= 1'b0;
+      est_sent_q <= 1'b0;
       last_chan_q <= 1'b0;
     end else if (load) begin
       state_q <= ChestRun1;
       slope_ready_q <= 1'b0;
       est_ready_q <= 1'b0;
+      est_sent_q <= 1'b0;
       last_chan_q <= 1'b0;
     end else if (kill) begin
       state_q <= ChestIdle;
     end else begin
       if (cordic_done) slope_ready_q <= 1'b1;
       if (stats_done) est_ready_q <= 1'b1;
+      if (est_push) est_sent_q <= 1'b1;
       if (chan_group_pushed && chan_last_q) last_chan_q <= 1'b1;
       unique case (state_q)
         ChestRun1: if (pass_end) state_q <= ChestWait1;
         ChestWait1: if (slope_push) state_q <= ChestRun2;
         ChestRun2: if (pass_end) state_q <= ChestWait2;
-        ChestWait2: if (est_push) state_q <= ChestRun3;
+        ChestWait2: if (pass3_go) state_q <= ChestRun3;
         ChestRun3: if (pass_end) state_q <= ChestWait3;
-        ChestWait3: if (last_chan_q && !pipeline_busy) state_q <= ChestIdle;
+        ChestWait3: if (item_end) state_q <= ChestIdle;
         default: ;
       endcase
     end

@@ -23,6 +23,7 @@ module ykp_ul_chest_stats
     input logic signed [NumAntennas-1:0][1:0][PW-1:0] in_centre,
 
     output logic done,
+    output logic soon,
     output logic [NoiseW-1:0] noise,
     output logic [MaxLayers-1:0][PowerW-1:0] power,
     output logic signed [ScaleW-1:0] scale,
@@ -246,6 +247,24 @@ module ykp_ul_chest_stats
         .quotient(power_quot[l])
     );
   end
+
+  // cycles left until done, which a saturated division can only shorten
+  localparam int unsigned DoneDelay = QuotW / 2 + 5;
+  localparam int unsigned SoonLead = 16;
+
+  logic [4:0] until_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      until_done_q <= '0;
+    end else if (divide_q) begin
+      until_done_q <= 5'(DoneDelay);
+    end else if (until_done_q != '0) begin
+      until_done_q <= until_done_q - 1'b1;
+    end
+  end
+
+  assign soon = (until_done_q != '0) && (until_done_q <= 5'(SoonLead));
 
   // the dividers start together; a saturated one finishes early, so each result is held
   logic [4:0] have_q;

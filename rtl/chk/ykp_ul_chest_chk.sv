@@ -19,6 +19,8 @@ module ykp_ul_chest_chk
     input cell_t cell_q,
     input cell_t ref_cell,
     input logic ref_last,
+    input logic scale_needed,
+    input logic scale_known,
     input logic [FillW-1:0] reserved
 );
 
@@ -97,6 +99,10 @@ module ykp_ul_chest_chk
       accept |-> dmrs.last == pass_end && ref_last == pass_end)
   else $error("pass length differs from the item's subcarriers");
 
+  // pass 3 starts early, and its first chan value must still find the item's scale
+  assert property (@(posedge clk) disable iff (!rst_n) scale_needed |-> scale_known)
+  else $error("chan value formed before the item's scale was known");
+
   // groups in the chan buffer and groups begun never exceed its slots
   assert property (@(posedge clk) disable iff (!rst_n) reserved <= FillW'(ChanSlots))
   else $error("chan buffer overcommitted");
@@ -126,5 +132,7 @@ bind ykp_ul_chest ykp_ul_chest_chk u_chk (
     .cell_q(cell_q),
     .ref_cell(ref_head.cell_id),
     .ref_last(ref_head.last),
+    .scale_needed(smooth_valid && final_pass),
+    .scale_known(est_ready_q),
     .reserved(reserved)
 );
