@@ -89,7 +89,7 @@ The unit has ``clk``, ``rst_n`` and these modports: ``item`` (``ykp_ul_item_if.c
      - passes 1, 2 and 3 of the item, k = 0 to M − 1 each, ``pass`` = 1, 2, 3, ``last`` on k = M − 1
    * - ``refseq`` in
      - 3·M
-     - r(k) for the same subcarriers; a DMRS beat and a reference value are always taken together
+     - r(k) for the same subcarriers, through a FIFO of two entries; a DMRS beat and the reference value at the head of the FIFO are always used together
    * - ``slope`` out
      - 1
      - ``step[l]`` and ``start[l]``, after pass 1
@@ -108,10 +108,10 @@ Operation
 Items are taken from the item interface in order. ``chest_ready`` is high while fewer than two items wait, so the unit holds at most three: one whose passes run and two more. The unit moves through pass 1, pass 2 and pass 3 of an item and then starts pass 1 of the next. It waits three times per item:
 
 * after the last beat of pass 1, until the slope of every layer is known (pipeline drain and CORDIC);
-* after the last beat of pass 2, until the smoothing window has passed the last group, the noise variance and the powers are divided out and the scale is chosen;
+* after the last beat of pass 2, until the smoothing window has passed the last group and the noise variance, the powers and the scale are at most 16 cycles from being known;
 * after the last beat of pass 3, until the smoothing window has passed the last group.
 
-Meanwhile ``dmrs.ready`` and ``refseq.ready`` are low. In pass 3 the chan values of a group are written layer by layer into a buffer of 16 groups, from which the head group is read into one of two output registers while the other waits at ``chan``. The unit takes the first beat of a group only while the buffer has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which 16 groups cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
+Meanwhile ``dmrs.ready`` is low. The reference values enter a FIFO of two entries, so ``refseq.ready`` is high whenever that FIFO has room, and ``dmrs.ready`` does not depend on ``refseq.valid``. Pass 3 can start before the scale is known because its first chan value is formed at least 24 cycles after its first DMRS beat is taken (G = 1, L = 1 and S = 3 give the shortest path). The unit testbench found at least 9 cycles between the scale and the first chan value of every item, and the checker asserts that no chan value is formed before its item's scale. In pass 3 the chan values of a group are written layer by layer into a buffer of 16 groups, from which the head group is read into one of two output registers while the other waits at ``chan``. The unit takes the first beat of a group only while the buffer has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which 16 groups cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The est beat is pushed as soon as the noise and the powers are known, which can be during pass 3, and the item does not end before it has been pushed. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
 
 Least squares
 -------------
@@ -251,7 +251,7 @@ Q_G(c, b) = round(2^12·16·κ_G²·τ_G·q), with q = 1 − 1/c − 2bρ_G/c + 
 
 τ_G is Σ_j t(j)², the despread noise variance per unit noise variance per resource element, and ρ_G is the correlation of the despread noise of neighbouring inner groups, whose windows overlap. q is the expected residual power, in units of the despread noise variance, of a group whose window has c groups and b neighbours of g, with neighbouring groups correlated by ρ_G and groups further apart uncorrelated. The table treats fallback groups as inner ones. For c = 1 the residual is zero and so is q.
 
-When the last group has left the smoothing window, five quotients are formed by restoring division, two quotient bits per cycle, with no divide operator. A quotient that would reach 2^40 is 2^40 − 1.
+When the last group has left the smoothing window, five quotients are formed by restoring division, two quotient bits per cycle, with no divide operator. A quotient that would reach 2^40 is 2^40 − 1. In hardware the three trial subtractions of a cycle (by D, 2D and 3D) run side by side, and the sums NE and PS_l are kept in halves whose upper half takes the carry one cycle later.
 
 * noise40 = floor(2^20·NE / (L·QS))
 * power40_l = floor(2^10·PS_l / (μ_G·N_g)) for every layer below L
@@ -365,7 +365,7 @@ The method's own approximations, which the floating-point model of the same meth
 Fixed cost
 ----------
 
-The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC loads the layers one after the other (two cycles each) and then runs its 22 iterations on all layers together, one iteration per cycle. After pass 2 the smoothing window passes the last h groups (h·L cycles), the squares drain, the division takes 20 cycles and the floor, scale and sigma take three more. After pass 3 the window passes the last groups again before the next item starts. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
+The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC loads the layers one after the other (two cycles each) and then runs its 22 iterations on all layers together, one iteration per cycle. After pass 2 the smoothing window passes the last h groups (h·L cycles) and the squares drain. The division then takes 21 cycles and the floor, scale and sigma take five more, of which pass 3 overlaps the last 16. After pass 3 the window passes the last groups again before the next item starts. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
 
 .. list-table::
    :header-rows: 1
@@ -374,11 +374,11 @@ The waits at the ends of the passes are the unit's per-item fixed cost. After pa
      - L = 1
      - L = 4
    * - after pass 1
-     - 45
-     - 54 to 55
+     - 46
+     - 55 to 56
    * - after pass 2
-     - 55 to 61
-     - 61 to 86
+     - 41 to 47
+     - 47 to 72
    * - after pass 3
      - 27 to 33
      - 33 to 58
@@ -388,16 +388,16 @@ At G = 1 and G = 2 pass 3 also takes fewer than one beat per clock, because the 
 Abort
 -----
 
-While ``ctl.abort[c]`` is high, waiting items of cell c are dropped, an item of cell c whose passes run is stopped and its statistics are cleared, DMRS beats and reference values of cell c are taken and discarded, values of cell c in the pipeline produce no output, and entries of cell c in the chan buffer and the slope and est FIFOs are removed, one per cycle and FIFO, without being presented. ``ctl.chest_busy[c]`` is high while the unit holds any of these for cell c and falls at most 16 cycles after the abort rises. An item of the other cell is neither dropped nor changed. The pipeline holds the statistics of one item at a time, so an item of the other cell waits in the queue until the stopped item is cleared, which happens in the cycle the abort rises.
+While ``ctl.abort[c]`` is high, waiting items of cell c are dropped, an item of cell c whose passes run is stopped and its statistics are cleared, DMRS beats and reference values of cell c are taken and discarded, values of cell c in the pipeline produce no output, and entries of cell c in the chan buffer, the reference FIFO and the slope and est FIFOs are removed, one per cycle and FIFO, without being presented. ``ctl.chest_busy[c]`` is high while the unit holds any of these for cell c and falls at most 16 cycles after the abort rises. An item of the other cell is neither dropped nor changed. The pipeline holds the statistics of one item at a time, so an item of the other cell waits in the queue until the stopped item is cleared, which happens in the cycle the abort rises.
 
 Resources
 ---------
 
-Multipliers: 16 of 16 × 16 bits (least squares, two stages), 16 of 18 × 18 bits shared by the pass 1 correlation and the slope removal, 8 of 22 × 17 bits for the smoothing, 8 of 19 × 19 bits for the residual squares and 8 of 18 × 18 bits for the power squares (all three stages). The slope removal holds two copies of the reference generator's sine table. Two RAMs of 64 words of 144 bits hold the last 16 groups of X for the smoothing window and for the centre of the residual, and one RAM of 64 words of 128 bits is the chan buffer (16 groups of 4 layers), 26,624 bits in all. The two chan output registers hold 512 bits each, and the slope and est FIFOs two entries each.
+Multipliers: 16 of 16 × 16 bits (least squares, two stages), 16 of 18 × 18 bits shared by the pass 1 correlation and the slope removal, 8 of 22 × 17 bits for the smoothing, 8 of 19 × 19 bits for the residual squares and 8 of 18 × 18 bits for the power squares (all three stages). The slope removal holds two copies of the reference generator's sine table. Two RAMs of 64 words of 144 bits hold the last 16 groups of X for the smoothing window and for the centre of the residual, and one RAM of 64 words of 128 bits is the chan buffer (16 groups of 4 layers), 26,624 bits in all. The two chan output registers hold 512 bits each, and the reference, slope and est FIFOs two entries each.
 
 Checks
 ------
 
-The checker ``ykp_ul_chest_chk`` asserts that ``chest_ready`` is low in reset and no output is valid in the cycle after it, that every output holds its payload until it is taken unless its cell aborts, that chan beats of an item run from ``first`` to ``last``, that every DMRS beat and reference value taken belongs to the cell and pass in progress and ends the pass exactly on k = M − 1, that the chan buffer is never committed beyond its 16 groups, and that ``chest_busy[c]`` is low once the abort of cell c has been held for 16 cycles.
+The checker ``ykp_ul_chest_chk`` asserts that ``chest_ready`` is low in reset and no output is valid in the cycle after it, that every output holds its payload until it is taken unless its cell aborts, that chan beats of an item run from ``first`` to ``last``, that every DMRS beat and reference value taken belongs to the cell and pass in progress and ends the pass exactly on k = M − 1, that the chan buffer is never committed beyond its 16 groups, that no chan value is formed before its item's scale is known, and that ``chest_busy[c]`` is low once the abort of cell c has been held for 16 cycles.
 
 The unit testbench (``dv/unit/ul_chest``) drives 37 to 40 items per seed and compares every slope, est and chan beat bit for bit with a NumPy model written from this document. The items are noiseless pure delays at every G with 1 to 4 layers, four layers with OCC at a common 0.5 µs (shifts 0, 6, 3, 9), two UEs 20 dB apart (shifts 0 and 3, G = 4), S of 3 and 15 on allocations of 1 to 5 resource blocks, full-band items at G = 1 and G = 6, a floor above the noise, an allocation with no UE transmitting, a near full-scale input and random ones, with random gaps on both inputs and backpressure on the outputs. The bench prints the estimate's error against the true channel at the group centres with the slope put back. At seed 1 this is −71 dB at G = 1, −61 dB at G = 2 and −41 to −50 dB at G = 6 for the pure delays, −46 to −47 dB for the four OCC layers and −34 dB for the weaker of the two UEs. Abort and reset are not exercised by this bench.
