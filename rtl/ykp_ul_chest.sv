@@ -321,18 +321,43 @@ module ykp_ul_chest
   logic smooth_busy;
   logic final_pass;
 
-  assign final_pass = (state_q == ChestRun3) || (state_q == ChestWait3);
+  // the smoothing and the chan values finish the last groups of an item while the next item's
+  // pass 1 runs, so they keep parameters of their own from the start of pass 2 on
+  logic enter_pass2;
+  logic enter_pass3;
+  logic tail_busy;
+  logic tail_kill;
+  logic final_q;
+  logic scale_ready_q;
+  cell_t tail_cell_q;
+  logic [LayerCountW-1:0] tail_layers_q;
+  logic [SmoothW-1:0] tail_smooth_q;
+  logic [ScW-1:0] tail_last_group_q;
+  logic tail_wide_q;
+
+  assign final_pass = final_q;
+  assign tail_kill  = ctl.abort[tail_cell_q];
+
+  always_ff @(posedge clk) begin
+    if (enter_pass2) begin
+      tail_cell_q <= cell_q;
+      tail_layers_q <= layers_q;
+      tail_smooth_q <= smooth_q;
+      tail_last_group_q <= last_group_q;
+      tail_wide_q <= (spacing_q == 3'd3) || (spacing_q == 3'd6);
+    end
+  end
 
   ykp_ul_chest_smooth #(
       .PW(PW)
   ) u_smooth (
       .clk(clk),
       .rst_n(rst_n),
-      .kill(kill),
-      .layers(layers_q),
-      .smooth(smooth_q),
-      .last_group(last_group_q),
-      .wide((spacing_q == 3'd3) || (spacing_q == 3'd6)),
+      .kill(tail_kill),
+      .layers(tail_layers_q),
+      .smooth(tail_smooth_q),
+      .last_group(tail_last_group_q),
+      .wide(tail_wide_q),
       .final_pass(final_pass),
       .in_valid(rotate_valid),
       .in_group(rotate_group),
@@ -385,6 +410,17 @@ module ykp_ul_chest
       .sigma(sigma),
       .busy(stats_busy)
   );
+
+  // pass flag and scale of the groups being smoothed
+  always_ff @(posedge clk) begin
+    if (!rst_n || enter_pass2) begin
+      final_q <= 1'b0;
+      scale_ready_q <= 1'b0;
+    end else begin
+      if (enter_pass3) final_q <= 1'b1;
+      if (stats_done) scale_ready_q <= 1'b1;
+    end
+  end
 
   // slope results
   logic slope_ready_q;
@@ -453,7 +489,7 @@ module ykp_ul_chest
   logic [ChanCountW-1:0] chan_groups;
   logic [NumCells-1:0] chan_busy;
 
-  assign slope_push = slope_ready_q && (state_q == ChestWait1) && !slope_full && !kill;
+  assign slope_push = slope_ready_q && (state_q == ChestWait1) && !slope_full && !kill && !tail_busy;
   assign slope_push_entry = '{cell_id: cell_q, start: start_q, step: step_q};
 
   ykp_fe_fifo #(
@@ -560,7 +596,7 @@ module ykp_ul_chest
   logic chan_last_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || kill) begin
+    if (!rst_n || tail_kill) begin
       chan_shift_valid_q <= 1'b0;
       chan_push_q <= 1'b0;
     end else begin
@@ -572,7 +608,7 @@ module ykp_ul_chest
   always_ff @(posedge clk) begin
     chan_shift_layer_q <= smooth_layer;
     chan_shift_first_q <= smooth_group == '0;
-    chan_shift_last_q  <= smooth_group == last_group_q;
+    chan_shift_last_q  <= smooth_group == tail_last_group_q;
     for (int a = 0; a < NumAntennas; a++) begin
       for (int c = 0; c < 2; c++) begin
         chan_shift_q[a][c] <= shift_chan(smooth_value[a][c], chan_right_q, chan_amount_q);
@@ -590,7 +626,8 @@ module ykp_ul_chest
     end
   end
 
-  assign chan_push = chan_push_q && !kill;
+  assign chan_push = chan_push_q && !tail_kill;
+  assign tail_busy = smooth_busy || chan_shift_valid_q || chan_push_q;
 
   ykp_ul_chest_chan #(
       .Slots(ChanSlots)
@@ -601,8 +638,8 @@ module ykp_ul_chest
       .push(chan_push),
       .push_layer(chan_layer_q),
       .push_value(chan_value_q),
-      .push_cell(cell_q),
-      .push_layers(layers_q),
+      .push_cell(tail_cell_q),
+      .push_layers(tail_layers_q),
       .push_sigma(sigma_q),
       .push_scale(scale_q),
       .push_first(chan_first_q),
@@ -622,7 +659,7 @@ module ykp_ul_chest
   assign credit   = (state_q != ChestRun3) || (kmod_q != '0) || (reserved < (ScW + 1)'(ChanSlots));
 
   always_ff @(posedge clk) begin
-    if (!rst_n || load) begin
+    if (!rst_n || enter_pass3) begin
       begun_q  <= '0;
       pushed_q <= '0;
     end else begin
@@ -631,15 +668,14 @@ module ykp_ul_chest
     end
   end
 
-  // sequence of passes
-  logic last_chan_q;
-  logic pipeline_busy;
+  // sequence of passes; pass 2 waits until the previous item's last groups are smoothed
   logic item_end;
   logic pass3_go;
 
-  assign pipeline_busy = front_busy || rotate_busy || smooth_busy || stats_busy || cordic_busy ||
-      chan_shift_valid_q || chan_push_q;
-  assign item_end = (state_q == ChestWait3) && last_chan_q && est_sent_q && !pipeline_busy;
+  assign item_end = (state_q == ChestWait3) && est_sent_q && !front_busy && !rotate_busy &&
+      !stats_busy && !cordic_busy;
+  assign enter_pass2 = (state_q == ChestWait1) && slope_push;
+  assign enter_pass3 = (state_q == ChestWait2) && pass3_go && !kill;
   // pass 3 starts up to 16 cycles before the scale is known, because its first chan value comes at
   // least 24 cycles after its first DMRS beat; the checker asserts the order
   assign pass3_go = (est_ready_q || stats_soon) && !front_busy && !rotate_busy && !smooth_busy;
@@ -652,20 +688,17 @@ module ykp_ul_chest
       slope_ready_q <= 1'b0;
       est_ready_q <= 1'b0;
       est_sent_q <= 1'b0;
-      last_chan_q <= 1'b0;
     end else if (load) begin
       state_q <= ChestRun1;
       slope_ready_q <= 1'b0;
       est_ready_q <= 1'b0;
       est_sent_q <= 1'b0;
-      last_chan_q <= 1'b0;
     end else if (kill) begin
       state_q <= ChestIdle;
     end else begin
       if (cordic_done) slope_ready_q <= 1'b1;
       if (stats_done) est_ready_q <= 1'b1;
       if (est_push) est_sent_q <= 1'b1;
-      if (chan_group_pushed && chan_last_q) last_chan_q <= 1'b1;
       unique case (state_q)
         ChestRun1: if (pass_end) state_q <= ChestWait1;
         ChestWait1: if (slope_push) state_q <= ChestRun2;
@@ -713,6 +746,7 @@ module ykp_ul_chest
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
       ctl.chest_busy[c] = queue_busy[c] || (active && cell_q == cell_t'(c)) ||
+          (tail_busy && tail_cell_q == cell_t'(c)) ||
           (slope_cells_q[c] != '0) || (est_cells_q[c] != '0) || (ref_cells_q[c] != '0) ||
           chan_busy[c];
     end

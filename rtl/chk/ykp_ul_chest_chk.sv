@@ -133,6 +133,6 @@ bind ykp_ul_chest ykp_ul_chest_chk u_chk (
     .ref_cell(ref_head.cell_id),
     .ref_last(ref_head.last),
     .scale_needed(smooth_valid && final_pass),
-    .scale_known(est_ready_q),
+    .scale_known(scale_ready_q),
     .reserved(reserved)
 );

@@ -370,10 +370,10 @@ module ykp_ul_chest_tb;
     if (cycle >= TimeoutCycles) begin
       note_error("cycle watchdog expired");
       $display(
-          "state %0d slope %0d est %0d chan %0d/%0d busy f%0d r%0d s%0d st%0d c%0d last_chan %0d",
+          "state %0d slope %0d est %0d chan %0d/%0d busy f%0d r%0d s%0d st%0d c%0d tail %0d",
           u_dut.state_q, slope_item, est_item, chan_item, chan_group, u_dut.front_busy,
           u_dut.rotate_busy, u_dut.smooth_busy, u_dut.stats_busy, u_dut.cordic_busy,
-          u_dut.last_chan_q);
+          u_dut.tail_busy);
     end
     if (slope_item != item_count || est_item != item_count) note_error("missing slope or est");
     for (int i = 0; i < item_count; i++) begin
