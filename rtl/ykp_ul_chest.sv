@@ -328,7 +328,6 @@ module ykp_ul_chest
   logic tail_busy;
   logic tail_kill;
   logic final_q;
-  logic scale_ready_q;
   cell_t tail_cell_q;
   logic [LayerCountW-1:0] tail_layers_q;
   logic [SmoothW-1:0] tail_smooth_q;
@@ -411,15 +410,10 @@ module ykp_ul_chest
       .busy(stats_busy)
   );
 
-  // pass flag and scale of the groups being smoothed
+  // pass of the groups being smoothed
   always_ff @(posedge clk) begin
-    if (!rst_n || enter_pass2) begin
-      final_q <= 1'b0;
-      scale_ready_q <= 1'b0;
-    end else begin
-      if (enter_pass3) final_q <= 1'b1;
-      if (stats_done) scale_ready_q <= 1'b1;
-    end
+    if (!rst_n || enter_pass2) final_q <= 1'b0;
+    else if (enter_pass3) final_q <= 1'b1;
   end
 
   // slope results

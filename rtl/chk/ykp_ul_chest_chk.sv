@@ -20,7 +20,8 @@ module ykp_ul_chest_chk
     input cell_t ref_cell,
     input logic ref_last,
     input logic scale_needed,
-    input logic scale_known,
+    input logic scale_done,
+    input logic tail_start,
     input logic [FillW-1:0] reserved
 );
 
@@ -100,7 +101,14 @@ module ykp_ul_chest_chk
   else $error("pass length differs from the item's subcarriers");
 
   // pass 3 starts early, and its first chan value must still find the item's scale
-  assert property (@(posedge clk) disable iff (!rst_n) scale_needed |-> scale_known)
+  logic scale_known_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tail_start) scale_known_q <= 1'b0;
+    else if (scale_done) scale_known_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) scale_needed |-> scale_known_q)
   else $error("chan value formed before the item's scale was known");
 
   // groups in the chan buffer and groups begun never exceed its slots
@@ -133,6 +141,7 @@ bind ykp_ul_chest ykp_ul_chest_chk u_chk (
     .ref_cell(ref_head.cell_id),
     .ref_last(ref_head.last),
     .scale_needed(smooth_valid && final_pass),
-    .scale_known(scale_ready_q),
+    .scale_done(stats_done),
+    .tail_start(enter_pass2),
     .reserved(reserved)
 );
