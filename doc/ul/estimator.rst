@@ -111,7 +111,7 @@ Items are taken from the item interface in order. ``chest_ready`` is high while 
 * after the last beat of pass 2, until the smoothing window has passed the last group and the noise variance, the powers and the scale are at most 16 cycles from being known;
 * after the last beat of pass 3, until the front end and the slope removal have drained and the est beat has been pushed.
 
-Meanwhile ``dmrs.ready`` is low. The reference values enter a FIFO of two entries, so ``refseq.ready`` is high whenever that FIFO has room, and ``dmrs.ready`` does not depend on ``refseq.valid``. Pass 3 can start before the scale is known because its first chan value is formed at least 24 cycles after its first DMRS beat is taken (G = 1, L = 1 and S = 3 give the shortest path). The unit testbench at seed 1 found at least 9 cycles between the scale and the first chan value of every item, and the checker asserts that no chan value is formed before its item's scale. In pass 3 the chan values of a group are written layer by layer into a buffer of 16 groups, from which the head group is read into one of two output registers while the other waits at ``chan``. The unit takes the first beat of a group only while the buffer has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which 16 groups cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The est beat is pushed as soon as the noise and the powers are known, which can be during pass 3, and the item does not end before it has been pushed. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
+Meanwhile ``dmrs.ready`` is low. The reference values enter a FIFO of two entries, so ``refseq.ready`` is high whenever that FIFO has room, and ``dmrs.ready`` does not depend on ``refseq.valid``. Pass 3 can start before the scale is known because its first chan value is formed at least 24 cycles after its first DMRS beat is taken (the shortest measured, at G = 1, L = 1 and S = 3). The unit testbench at seed 1 found at least 9 cycles between the scale and the first chan value of every item, and the checker asserts that no chan value is formed before its item's scale. In pass 3 the chan values of a group are written layer by layer into a buffer of 16 groups, from which the head group is read into one of two output registers while the other waits at ``chan``. The unit takes the first beat of a group only while the buffer has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which 16 groups cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The est beat is pushed as soon as the noise and the powers are known, which can be during pass 3, and the item does not end before it has been pushed. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
 
 Least squares
 -------------
