@@ -291,6 +291,7 @@ module ykp_ul_chest
   logic cordic_done;
   logic signed [MaxLayers-1:0][AngleW-1:0] step;
   logic cordic_busy;
+  logic cordic_soon;
 
   assign cordic_start = corr_done && (state_q == ChestWait1);
 
@@ -305,6 +306,7 @@ module ykp_ul_chest
       .layers(layers_q),
       .corr(corr),
       .done(cordic_done),
+      .soon(cordic_soon),
       .step(step),
       .busy(cordic_busy)
   );
@@ -483,7 +485,9 @@ module ykp_ul_chest
   logic [ChanCountW-1:0] chan_groups;
   logic [NumCells-1:0] chan_busy;
 
-  assign slope_push = slope_ready_q && (state_q == ChestWait1) && !slope_full && !kill && !tail_busy;
+  logic slope_sent_q;
+
+  assign slope_push = slope_ready_q && !slope_sent_q && !slope_full && !kill && active;
   assign slope_push_entry = '{cell_id: cell_q, start: start_q, step: step_q};
 
   ykp_fe_fifo #(
@@ -664,11 +668,16 @@ module ykp_ul_chest
 
   // sequence of passes; pass 2 waits until the previous item's last groups are smoothed
   logic item_end;
+  logic pass2_go;
   logic pass3_go;
 
-  assign item_end = (state_q == ChestWait3) && est_sent_q && !front_busy && !rotate_busy &&
-      !stats_busy && !cordic_busy;
-  assign enter_pass2 = (state_q == ChestWait1) && slope_push;
+  assign item_end = (state_q == ChestWait3) && slope_sent_q && est_sent_q && !front_busy &&
+      !rotate_busy && !stats_busy && !cordic_busy;
+
+  // pass 2 starts up to 7 cycles before the slope is known, because its first value reaches the
+  // slope removal at least 9 cycles after its first DMRS beat; the checker asserts the order
+  assign pass2_go = (slope_ready_q || cordic_soon) && !tail_busy;
+  assign enter_pass2 = (state_q == ChestWait1) && pass2_go && !kill;
   assign enter_pass3 = (state_q == ChestWait2) && pass3_go && !kill;
   // pass 3 starts up to 16 cycles before the scale is known, because its first chan value comes at
   // least 24 cycles after its first DMRS beat; the checker asserts the order
@@ -682,20 +691,23 @@ module ykp_ul_chest
       slope_ready_q <= 1'b0;
       est_ready_q <= 1'b0;
       est_sent_q <= 1'b0;
+      slope_sent_q <= 1'b0;
     end else if (load) begin
       state_q <= ChestRun1;
       slope_ready_q <= 1'b0;
       est_ready_q <= 1'b0;
       est_sent_q <= 1'b0;
+      slope_sent_q <= 1'b0;
     end else if (kill) begin
       state_q <= ChestIdle;
     end else begin
       if (cordic_done) slope_ready_q <= 1'b1;
       if (stats_done) est_ready_q <= 1'b1;
       if (est_push) est_sent_q <= 1'b1;
+      if (slope_push) slope_sent_q <= 1'b1;
       unique case (state_q)
         ChestRun1: if (pass_end) state_q <= ChestWait1;
-        ChestWait1: if (slope_push) state_q <= ChestRun2;
+        ChestWait1: if (pass2_go) state_q <= ChestRun2;
         ChestRun2: if (pass_end) state_q <= ChestWait2;
         ChestWait2: if (pass3_go) state_q <= ChestRun3;
         ChestRun3: if (pass_end) state_q <= ChestWait3;

@@ -12,6 +12,7 @@ module ykp_ul_chest_cordic
     input logic [LayerCountW-1:0] layers,
     input logic signed [MaxLayers-1:0][1:0][CorrW-1:0] corr,
     output logic done,
+    output logic soon,
     output logic signed [MaxLayers-1:0][AngleW-1:0] step,
     output logic busy
 );
@@ -168,6 +169,11 @@ module ykp_ul_chest_cordic
     end
   end
 
+  // the last four iterations, the store and the cycle of done follow at a fixed pace
+  localparam int unsigned SoonLead = 4;
+
+  assign soon = ((state_q == CordicIterate) && (iteration_q >= 5'(CordicSteps - 1 - SoonLead))) ||
+      (state_q == CordicStore);
   assign busy = state_q != CordicIdle;
 
 endmodule

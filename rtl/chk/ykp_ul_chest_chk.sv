@@ -19,6 +19,9 @@ module ykp_ul_chest_chk
     input cell_t cell_q,
     input cell_t ref_cell,
     input logic ref_last,
+    input logic slope_needed,
+    input logic slope_done,
+    input logic item_load,
     input logic scale_needed,
     input logic scale_done,
     input logic tail_start,
@@ -100,6 +103,17 @@ module ykp_ul_chest_chk
       accept |-> dmrs.last == pass_end && ref_last == pass_end)
   else $error("pass length differs from the item's subcarriers");
 
+  // pass 2 starts early, and its first value must still find the item's slope
+  logic slope_known_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || item_load) slope_known_q <= 1'b0;
+    else if (slope_done) slope_known_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) slope_needed |-> slope_known_q)
+  else $error("slope removed before the item's slope was known");
+
   // pass 3 starts early, and its first chan value must still find the item's scale
   logic scale_known_q;
 
@@ -140,6 +154,9 @@ bind ykp_ul_chest ykp_ul_chest_chk u_chk (
     .cell_q(cell_q),
     .ref_cell(ref_head.cell_id),
     .ref_last(ref_head.last),
+    .slope_needed(front_valid && front_pass == 2'd2),
+    .slope_done(cordic_done),
+    .item_load(load),
     .scale_needed(smooth_valid && final_pass),
     .scale_done(stats_done),
     .tail_start(enter_pass2),
