@@ -107,11 +107,11 @@ Operation
 
 Items are taken from the item interface in order. ``chest_ready`` is high while fewer than two items wait, so the unit holds at most three: one whose passes run and two more. The unit moves through pass 1, pass 2 and pass 3 of an item and then starts pass 1 of the next. The smoothing and the chan values of the last groups of pass 3 finish beside the next item's pass 1, with parameters (cell, L, S, N_g and the pass) that they take at the start of pass 2, and the next item's pass 2 starts only after they have. It waits three times per item:
 
-* after the last beat of pass 1, until the slope of every layer is known (pipeline drain and CORDIC);
+* after the last beat of pass 1, until the CORDIC is at most 7 cycles from the slope of every layer (pipeline drain and CORDIC);
 * after the last beat of pass 2, until the smoothing window has passed the last group and the noise variance, the powers and the scale are at most 16 cycles from being known;
 * after the last beat of pass 3, until the front end and the slope removal have drained and the est beat has been pushed.
 
-Meanwhile ``dmrs.ready`` is low. The reference values enter a FIFO of two entries, so ``refseq.ready`` is high whenever that FIFO has room, and ``dmrs.ready`` does not depend on ``refseq.valid``. Pass 3 can start before the scale is known because its first chan value is formed at least 24 cycles after its first DMRS beat is taken (the shortest measured, at G = 1, L = 1 and S = 3). The unit testbench at seed 1 found at least 9 cycles between the scale and the first chan value of every item, and the checker asserts that no chan value is formed before its item's scale. In pass 3 the chan values of a group are written layer by layer into a buffer of 16 groups, from which the head group is read into one of two output registers while the other waits at ``chan``. The unit takes the first beat of a group only while the buffer has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which 16 groups cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The est beat is pushed as soon as the noise and the powers are known, which can be during pass 3, and the item does not end before it has been pushed. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
+Meanwhile ``dmrs.ready`` is low. The reference values enter a FIFO of two entries, so ``refseq.ready`` is high whenever that FIFO has room, and ``dmrs.ready`` does not depend on ``refseq.valid``. Pass 2 can start before the slope is known because its first value reaches the slope removal at least 9 cycles after its first DMRS beat is taken (the shortest measured, at G = 1). The slope beat is pushed as soon as the slope is known, which can be during pass 2, and the checker asserts that no value of pass 2 reaches the slope removal before its item's slope. Pass 3 can start before the scale is known because its first chan value is formed at least 24 cycles after its first DMRS beat is taken (the shortest measured, at G = 1, L = 1 and S = 3). The unit testbench at seed 1 found at least 9 cycles between the scale and the first chan value of every item, and the checker asserts that no chan value is formed before its item's scale. In pass 3 the chan values of a group are written layer by layer into a buffer of 16 groups, from which the head group is read into one of two output registers while the other waits at ``chan``. The unit takes the first beat of a group only while the buffer has room for that group and every group begun before it, so backpressure on ``chan`` never loses a value. The smoothing holds back h + 2 groups before the first chan beat, which 16 groups cover for every S. The slope and est outputs go through FIFOs of two entries, so the unit waits for their consumers only when two beats are already waiting. The est beat is pushed as soon as the noise and the powers are known, which can be during pass 3, and the item does not end before it has been pushed. The weight unit's backpressure on ``chan`` holds pass 3, and the next item's pass 1 starts only after it.
 
 Least squares
 -------------
@@ -365,7 +365,7 @@ The method's own approximations, which the floating-point model of the same meth
 Fixed cost
 ----------
 
-The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC loads the layers one after the other (two cycles each) and then runs its 22 iterations on all layers together, one iteration per cycle. After pass 2 the smoothing window passes the last h groups (h·L cycles) and the squares drain. The division then takes 21 cycles and the floor, scale and sigma take five more, of which pass 3 overlaps the last 16. After pass 3 only the front end and the slope removal drain before the next item's pass 1 starts, and the smoothing of the last groups overlaps that pass. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
+The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC loads the layers one after the other (two cycles each) and then runs its 22 iterations on all layers together, one iteration per cycle. Pass 2 overlaps the last four iterations, the store and the two cycles until the slope reaches the slope removal. After pass 2 the smoothing window passes the last h groups (h·L cycles) and the squares drain. The division then takes 21 cycles and the floor, scale and sigma take five more, of which pass 3 overlaps the last 16. After pass 3 only the front end and the slope removal drain before the next item's pass 1 starts, and the smoothing of the last groups overlaps that pass. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
 
 .. list-table::
    :header-rows: 1
@@ -374,8 +374,8 @@ The waits at the ends of the passes are the unit's per-item fixed cost. After pa
      - L = 1
      - L = 4
    * - after pass 1
-     - 46
-     - 55 to 56
+     - 39
+     - 48 to 49
    * - after pass 2
      - 41 to 47
      - 47 to 72
