@@ -30,7 +30,6 @@ module ykp_ul_chest_cordic
   } state_e;
 
   state_e state_q;
-  logic [LayerW-1:0] layer_q;
   logic [4:0] iteration_q;
   logic signed [AccW-1:0] angle_q;
   logic signed [MaxLayers-1:0][XW-1:0] x_q;
@@ -38,10 +37,12 @@ module ykp_ul_chest_cordic
   logic signed [MaxLayers-1:0][AccW-1:0] acc_q;
   logic [MaxLayers-1:0] zero_q;
 
-  // smallest shift that brings both parts into 23 bits, found a cycle before the shift
-  logic signed [CorrW-1:0] corr_i_q;
-  logic signed [CorrW-1:0] corr_q_q;
-  logic [5:0] norm_shift_q;
+  // smallest shift that brings both parts of every layer into 23 bits, found a cycle before the
+  // shift; the sums stay put while the CORDIC runs
+  logic [MaxLayers-1:0][5:0] norm_shift_q;
+  logic signed [MaxLayers-1:0][CorrW-1:0] norm_i;
+  logic signed [MaxLayers-1:0][CorrW-1:0] norm_q;
+  logic signed [AccW-1:0] half;
 
   function automatic logic [5:0] needed_shift(input logic signed [CorrW-1:0] value);
     logic [5:0] result;
@@ -54,24 +55,17 @@ module ykp_ul_chest_cordic
     return result;
   endfunction
 
-  logic signed [CorrW-1:0] corr_i;
-  logic signed [CorrW-1:0] corr_q;
-  logic [5:0] shift_i;
-  logic [5:0] shift_q;
-  logic signed [CorrW-1:0] norm_i;
-  logic signed [CorrW-1:0] norm_q;
-  logic signed [AccW-1:0] half;
+  always_comb begin
+    for (int l = 0; l < MaxLayers; l++) begin
+      norm_i[l] = $signed(corr[l][0]) >>> norm_shift_q[l];
+      norm_q[l] = $signed(corr[l][1]) >>> norm_shift_q[l];
+    end
+  end
 
-  assign corr_i = corr[layer_q][0];
-  assign corr_q = corr[layer_q][1];
-  assign shift_i = needed_shift(corr_i);
-  assign shift_q = needed_shift(corr_q);
-  assign norm_i = corr_i_q >>> norm_shift_q;
-  assign norm_q = corr_q_q >>> norm_shift_q;
   assign half = AccW'(half_turn(spacing));
 
   logic unused_norm;
-  assign unused_norm = ^{norm_i[CorrW-1:XW], norm_q[CorrW-1:XW]};
+  assign unused_norm = ^{norm_i, norm_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
@@ -82,10 +76,7 @@ module ykp_ul_chest_cordic
       unique case (state_q)
         CordicIdle: if (start) state_q <= CordicMeasure;
         CordicMeasure: state_q <= CordicLoad;
-        CordicLoad: begin
-          if (layer_q == LayerW'(layers - 1'b1)) state_q <= CordicIterate;
-          else state_q <= CordicMeasure;
-        end
+        CordicLoad: state_q <= CordicIterate;
         CordicIterate: if (iteration_q == 5'(CordicSteps - 1)) state_q <= CordicStore;
         CordicStore: begin
           state_q <= CordicIdle;
@@ -113,11 +104,10 @@ module ykp_ul_chest_cordic
     return {low[LowW] ? up_carry : up_plain, low[LowW-1:0]};
   endfunction
 
-  // load one layer after the other, then iterate all layers together
+  // load every layer, then iterate all layers together
   always_ff @(posedge clk) begin
     unique case (state_q)
       CordicIdle: begin
-        layer_q <= '0;
         iteration_q <= '0;
         angle_q <= AccW'(cordic_step(spacing, 5'd0));
         if (start) begin
@@ -128,21 +118,26 @@ module ykp_ul_chest_cordic
         end
       end
       CordicMeasure: begin
-        corr_i_q <= corr_i;
-        corr_q_q <= corr_q;
-        norm_shift_q <= (shift_i > shift_q) ? shift_i : shift_q;
+        for (int l = 0; l < MaxLayers; l++) begin
+          logic [5:0] shift_i;
+          logic [5:0] shift_q;
+          shift_i = needed_shift(corr[l][0]);
+          shift_q = needed_shift(corr[l][1]);
+          norm_shift_q[l] <= (shift_i > shift_q) ? shift_i : shift_q;
+        end
       end
       CordicLoad: begin
-        layer_q <= layer_q + 1'b1;
-        zero_q[layer_q] <= (corr_i_q == '0) && (corr_q_q == '0);
-        if (norm_i < 0) begin
-          x_q[layer_q]   <= -XW'(norm_i);
-          y_q[layer_q]   <= -XW'(norm_q);
-          acc_q[layer_q] <= corr_q_q[CorrW-1] ? -half : half;
-        end else begin
-          x_q[layer_q]   <= XW'(norm_i);
-          y_q[layer_q]   <= XW'(norm_q);
-          acc_q[layer_q] <= '0;
+        for (int l = 0; l < MaxLayers; l++) begin
+          zero_q[l] <= (corr[l][0] == '0) && (corr[l][1] == '0);
+          if (norm_i[l][CorrW-1]) begin
+            x_q[l]   <= -XW'(norm_i[l]);
+            y_q[l]   <= -XW'(norm_q[l]);
+            acc_q[l] <= corr[l][1][CorrW-1] ? -half : half;
+          end else begin
+            x_q[l]   <= XW'(norm_i[l]);
+            y_q[l]   <= XW'(norm_q[l]);
+            acc_q[l] <= '0;
+          end
         end
       end
       CordicIterate: begin
