@@ -365,7 +365,7 @@ The method's own approximations, which the floating-point model of the same meth
 Fixed cost
 ----------
 
-The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC loads the layers one after the other (two cycles each) and then runs its 22 iterations on all layers together, one iteration per cycle. Pass 2 overlaps the last four iterations, the store and the two cycles until the slope reaches the slope removal. After pass 2 the smoothing window passes the last h groups (h·L cycles) and the squares drain. The division then takes 21 cycles and the floor, scale and sigma take five more, of which pass 3 overlaps the last 16. After pass 3 only the front end and the slope removal drain before the next item's pass 1 starts, and the smoothing of the last groups overlaps that pass. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
+The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC finds the normalization of every layer in one cycle and loads every layer in the next, and then runs its 22 iterations on all layers together, one iteration per cycle. Pass 2 overlaps the last four iterations, the store and the two cycles until the slope reaches the slope removal. After pass 2 the smoothing window passes the last h groups (h·L cycles) and the squares drain. The division then takes 21 cycles and the floor, scale and sigma take five more, of which pass 3 overlaps the last 16. After pass 3 only the front end and the slope removal drain before the next item's pass 1 starts, and the smoothing of the last groups overlaps that pass. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
 
 .. list-table::
    :header-rows: 1
@@ -375,7 +375,7 @@ The waits at the ends of the passes are the unit's per-item fixed cost. After pa
      - L = 4
    * - after pass 1
      - 39
-     - 48 to 49
+     - 42 to 43
    * - after pass 2
      - 41 to 47
      - 47 to 72
