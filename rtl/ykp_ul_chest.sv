@@ -141,24 +141,60 @@ module ykp_ul_chest
     else clear_q <= load;
   end
 
-  // input join
-  logic dmrs_drop;
+  // input join; the reference values wait in a small fifo, so that neither ready depends on the
+  // other stream's valid
+  typedef struct packed {
+    cell_t cell_id;
+    logic  last;
+    ref_t  value;
+  } ref_entry_t;
+
+  ref_entry_t ref_push_entry;
+  ref_entry_t ref_head;
+  logic ref_push;
+  logic ref_pop;
+  logic ref_empty;
+  logic ref_full;
   logic ref_drop;
+  logic ref_ready;
+  logic dmrs_drop;
   logic running;
+  logic run_ok;
   logic credit;
   logic accept;
   logic [ScW-1:0] k_q;
   logic [2:0] kmod_q;
   logic pass_end;
   logic [1:0] pass_now;
+  logic [NumCells-1:0][SmallCountW-1:0] ref_cells_q;
 
-  assign dmrs_drop = dmrs.valid && ctl.abort[dmrs.cell_id];
-  assign ref_drop = refseq.valid && ctl.abort[refseq.cell_id];
+  assign ref_push_entry = '{cell_id: refseq.cell_id, last: refseq.last, value: refseq.value};
+  assign ref_push = refseq.valid && !ref_full && !ctl.abort[refseq.cell_id];
+  assign refseq.ready = !ref_full;
+
+  ykp_fe_fifo #(
+      .Width($bits(ref_entry_t)),
+      .Depth(SmallDepth)
+  ) u_ref_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .push(ref_push),
+      .push_data(ref_push_entry),
+      .pop(ref_pop),
+      .pop_data(ref_head),
+      .empty(ref_empty),
+      .full(ref_full)
+  );
+
+  assign ref_drop = !ref_empty && ctl.abort[ref_head.cell_id];
+  assign ref_ready = !ref_empty && !ctl.abort[ref_head.cell_id];
+  assign dmrs_drop = ctl.abort[dmrs.cell_id];
   assign running = (state_q == ChestRun1) || (state_q == ChestRun2) || (state_q == ChestRun3);
-  assign accept = running && !kill && credit && dmrs.valid && refseq.valid && !dmrs_drop &&
-      !ref_drop;
-  assign dmrs.ready = accept || dmrs_drop;
-  assign refseq.ready = accept || ref_drop;
+  assign run_ok = running && !kill && credit && ref_ready;
+  assign accept = run_ok && dmrs.valid && !dmrs_drop;
+  assign dmrs.ready = run_ok || dmrs_drop;
+  assign ref_pop = accept || ref_drop;
   assign pass_end = accept && (k_q == last_k_q);
   assign pass_now = (state_q == ChestRun1) ? 2'd1 : (state_q == ChestRun2) ? 2'd2 : 2'd3;
 
@@ -203,7 +239,7 @@ module ykp_ul_chest
       .in_valid(accept),
       .in_pass(pass_now),
       .in_data(dmrs.data),
-      .in_ref(refseq.value),
+      .in_ref(ref_head.value),
       .out_valid(front_valid),
       .out_pass(front_pass),
       .out_group(front_group),
@@ -255,6 +291,7 @@ module ykp_ul_chest
   logic cordic_done;
   logic signed [MaxLayers-1:0][AngleW-1:0] step;
   logic cordic_busy;
+  logic cordic_soon;
 
   assign cordic_start = corr_done && (state_q == ChestWait1);
 
@@ -269,6 +306,7 @@ module ykp_ul_chest
       .layers(layers_q),
       .corr(corr),
       .done(cordic_done),
+      .soon(cordic_soon),
       .step(step),
       .busy(cordic_busy)
   );
@@ -285,18 +323,42 @@ module ykp_ul_chest
   logic smooth_busy;
   logic final_pass;
 
-  assign final_pass = (state_q == ChestRun3) || (state_q == ChestWait3);
+  // the smoothing and the chan values finish the last groups of an item while the next item's
+  // pass 1 runs, so they keep parameters of their own from the start of pass 2 on
+  logic enter_pass2;
+  logic enter_pass3;
+  logic tail_busy;
+  logic tail_kill;
+  logic final_q;
+  cell_t tail_cell_q;
+  logic [LayerCountW-1:0] tail_layers_q;
+  logic [SmoothW-1:0] tail_smooth_q;
+  logic [ScW-1:0] tail_last_group_q;
+  logic tail_wide_q;
+
+  assign final_pass = final_q;
+  assign tail_kill  = ctl.abort[tail_cell_q];
+
+  always_ff @(posedge clk) begin
+    if (enter_pass2) begin
+      tail_cell_q <= cell_q;
+      tail_layers_q <= layers_q;
+      tail_smooth_q <= smooth_q;
+      tail_last_group_q <= last_group_q;
+      tail_wide_q <= (spacing_q == 3'd3) || (spacing_q == 3'd6);
+    end
+  end
 
   ykp_ul_chest_smooth #(
       .PW(PW)
   ) u_smooth (
       .clk(clk),
       .rst_n(rst_n),
-      .kill(kill),
-      .layers(layers_q),
-      .smooth(smooth_q),
-      .last_group(last_group_q),
-      .wide((spacing_q == 3'd3) || (spacing_q == 3'd6)),
+      .kill(tail_kill),
+      .layers(tail_layers_q),
+      .smooth(tail_smooth_q),
+      .last_group(tail_last_group_q),
+      .wide(tail_wide_q),
       .final_pass(final_pass),
       .in_valid(rotate_valid),
       .in_group(rotate_group),
@@ -316,6 +378,7 @@ module ykp_ul_chest
 
   // noise and power
   logic stats_done;
+  logic stats_soon;
   logic [NoiseW-1:0] noise;
   logic [MaxLayers-1:0][PowerW-1:0] power;
   logic signed [ScaleW-1:0] scale;
@@ -341,12 +404,19 @@ module ykp_ul_chest
       .in_smooth(smooth_value),
       .in_centre(centre_value),
       .done(stats_done),
+      .soon(stats_soon),
       .noise(noise),
       .power(power),
       .scale(scale),
       .sigma(sigma),
       .busy(stats_busy)
   );
+
+  // pass of the groups being smoothed
+  always_ff @(posedge clk) begin
+    if (!rst_n || enter_pass2) final_q <= 1'b0;
+    else if (enter_pass3) final_q <= 1'b1;
+  end
 
   // slope results
   logic slope_ready_q;
@@ -415,7 +485,9 @@ module ykp_ul_chest
   logic [ChanCountW-1:0] chan_groups;
   logic [NumCells-1:0] chan_busy;
 
-  assign slope_push = slope_ready_q && (state_q == ChestWait1) && !slope_full && !kill;
+  logic slope_sent_q;
+
+  assign slope_push = slope_ready_q && !slope_sent_q && !slope_full && !kill && active;
   assign slope_push_entry = '{cell_id: cell_q, start: start_q, step: step_q};
 
   ykp_fe_fifo #(
@@ -456,7 +528,9 @@ module ykp_ul_chest
     end
   end
 
-  assign est_push = est_ready_q && (state_q == ChestWait2) && !est_full && !kill;
+  logic est_sent_q;
+
+  assign est_push = est_ready_q && !est_sent_q && !est_full && !kill && active;
   assign est_push_entry = '{cell_id: cell_q, est: est_value_q};
 
   ykp_fe_fifo #(
@@ -479,32 +553,40 @@ module ykp_ul_chest
   assign est.cell_id = est_head.cell_id;
   assign est_pop = (est.valid && est.ready) || (!est_empty && ctl.abort[est_head.cell_id]);
 
-  // channel of a group, one layer per beat of the smoothing output
-  function automatic logic signed [ChanW-1:0] to_chan(input logic signed [PW-1:0] value,
-                                                      input logic signed [ScaleW-1:0] scale_value);
-    logic signed [ScaleW:0] shift;
-    logic signed [ PW+16:0] wide;
-    shift = (ScaleW + 1)'(scale_value) + (ScaleW + 1)'(1);
-    if (shift > 0) begin
-      wide = ((PW + 17)'(value) + ((PW + 17)'(1) <<< (shift - 1))) >>> shift;
-    end else begin
-      wide = (PW + 17)'(value) <<< (-shift);
-    end
-    if (wide > (PW + 17)'(32767)) return ChanW'(32767);
-    if (wide < -(PW + 17)'(32768)) return -ChanW'(32768);
-    return ChanW'(wide);
-  endfunction
+  // channel of a group, one layer per beat of the smoothing output, shifted in one cycle and
+  // rounded and saturated in the next
+  localparam int unsigned WideW = PW + 17;
 
-  chan_t [NumAntennas-1:0] chan_now;
+  logic chan_right_q;
+  logic [3:0] chan_amount_q;
 
-  always_comb begin
-    for (int a = 0; a < NumAntennas; a++) begin
-      chan_now[a].i = to_chan(smooth_value[a][0], scale_q);
-      chan_now[a].q = to_chan(smooth_value[a][1], scale_q);
+  always_ff @(posedge clk) begin
+    if (stats_done) begin
+      chan_right_q  <= scale >= 0;
+      chan_amount_q <= (scale >= 0) ? 4'(scale) : 4'(-(scale + 6'sd1));
     end
   end
 
-  // chan values registered before the buffer
+  function automatic logic signed [WideW-1:0] shift_chan(
+      input logic signed [PW-1:0] value, input logic right, input logic [3:0] amount);
+    if (right) return WideW'(value) >>> amount;
+    return WideW'(value) <<< amount;
+  endfunction
+
+  function automatic logic signed [ChanW-1:0] to_chan(input logic signed [WideW-1:0] value,
+                                                      input logic right);
+    logic signed [WideW-1:0] wide;
+    wide = right ? (value + WideW'(1)) >>> 1 : value;
+    if (wide > WideW'(32767)) return ChanW'(32767);
+    if (wide < -WideW'(32768)) return -ChanW'(32768);
+    return ChanW'(wide);
+  endfunction
+
+  logic chan_shift_valid_q;
+  logic [LayerW-1:0] chan_shift_layer_q;
+  logic signed [NumAntennas-1:0][1:0][WideW-1:0] chan_shift_q;
+  logic chan_shift_first_q;
+  logic chan_shift_last_q;
   logic chan_push_q;
   logic [LayerW-1:0] chan_layer_q;
   chan_t [NumAntennas-1:0] chan_value_q;
@@ -512,18 +594,38 @@ module ykp_ul_chest
   logic chan_last_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || kill) chan_push_q <= 1'b0;
-    else chan_push_q <= smooth_valid && final_pass;
+    if (!rst_n || tail_kill) begin
+      chan_shift_valid_q <= 1'b0;
+      chan_push_q <= 1'b0;
+    end else begin
+      chan_shift_valid_q <= smooth_valid && final_pass;
+      chan_push_q <= chan_shift_valid_q;
+    end
   end
 
   always_ff @(posedge clk) begin
-    chan_layer_q <= smooth_layer;
-    chan_value_q <= chan_now;
-    chan_first_q <= smooth_group == '0;
-    chan_last_q  <= smooth_group == last_group_q;
+    chan_shift_layer_q <= smooth_layer;
+    chan_shift_first_q <= smooth_group == '0;
+    chan_shift_last_q  <= smooth_group == tail_last_group_q;
+    for (int a = 0; a < NumAntennas; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        chan_shift_q[a][c] <= shift_chan(smooth_value[a][c], chan_right_q, chan_amount_q);
+      end
+    end
   end
 
-  assign chan_push = chan_push_q && !kill;
+  always_ff @(posedge clk) begin
+    chan_layer_q <= chan_shift_layer_q;
+    chan_first_q <= chan_shift_first_q;
+    chan_last_q  <= chan_shift_last_q;
+    for (int a = 0; a < NumAntennas; a++) begin
+      chan_value_q[a].i <= to_chan(chan_shift_q[a][0], chan_right_q);
+      chan_value_q[a].q <= to_chan(chan_shift_q[a][1], chan_right_q);
+    end
+  end
+
+  assign chan_push = chan_push_q && !tail_kill;
+  assign tail_busy = smooth_busy || chan_shift_valid_q || chan_push_q;
 
   ykp_ul_chest_chan #(
       .Slots(ChanSlots)
@@ -534,8 +636,8 @@ module ykp_ul_chest
       .push(chan_push),
       .push_layer(chan_layer_q),
       .push_value(chan_value_q),
-      .push_cell(cell_q),
-      .push_layers(layers_q),
+      .push_cell(tail_cell_q),
+      .push_layers(tail_layers_q),
       .push_sigma(sigma_q),
       .push_scale(scale_q),
       .push_first(chan_first_q),
@@ -555,7 +657,7 @@ module ykp_ul_chest
   assign credit   = (state_q != ChestRun3) || (kmod_q != '0) || (reserved < (ScW + 1)'(ChanSlots));
 
   always_ff @(posedge clk) begin
-    if (!rst_n || load) begin
+    if (!rst_n || enter_pass3) begin
       begun_q  <= '0;
       pushed_q <= '0;
     end else begin
@@ -564,14 +666,23 @@ module ykp_ul_chest
     end
   end
 
-  // sequence of passes
-  logic last_chan_q;
-  logic pipeline_busy;
+  // sequence of passes; pass 2 waits until the previous item's last groups are smoothed
+  logic item_end;
+  logic pass2_go;
+  logic pass3_go;
 
-  assign pipeline_busy = front_busy || rotate_busy || smooth_busy || stats_busy || cordic_busy ||
-      chan_push_q;
-  assign load = head_valid && ((state_q == ChestIdle) || kill ||
-      ((state_q == ChestWait3) && last_chan_q && !pipeline_busy));
+  assign item_end = (state_q == ChestWait3) && slope_sent_q && est_sent_q && !front_busy &&
+      !rotate_busy && !stats_busy && !cordic_busy;
+
+  // pass 2 starts up to 7 cycles before the slope is known, because its first value reaches the
+  // slope removal at least 9 cycles after its first DMRS beat; the checker asserts the order
+  assign pass2_go = (slope_ready_q || cordic_soon) && !tail_busy;
+  assign enter_pass2 = (state_q == ChestWait1) && pass2_go && !kill;
+  assign enter_pass3 = (state_q == ChestWait2) && pass3_go && !kill;
+  // pass 3 starts up to 16 cycles before the scale is known, because its first chan value comes at
+  // least 24 cycles after its first DMRS beat; the checker asserts the order
+  assign pass3_go = (est_ready_q || stats_soon) && !front_busy && !rotate_busy && !smooth_busy;
+  assign load = head_valid && ((state_q == ChestIdle) || kill || item_end);
   assign queue_pop = load;
 
   always_ff @(posedge clk) begin
@@ -579,25 +690,28 @@ module ykp_ul_chest
       state_q <= ChestIdle;
       slope_ready_q <= 1'b0;
       est_ready_q <= 1'b0;
-      last_chan_q <= 1'b0;
+      est_sent_q <= 1'b0;
+      slope_sent_q <= 1'b0;
     end else if (load) begin
       state_q <= ChestRun1;
       slope_ready_q <= 1'b0;
       est_ready_q <= 1'b0;
-      last_chan_q <= 1'b0;
+      est_sent_q <= 1'b0;
+      slope_sent_q <= 1'b0;
     end else if (kill) begin
       state_q <= ChestIdle;
     end else begin
       if (cordic_done) slope_ready_q <= 1'b1;
       if (stats_done) est_ready_q <= 1'b1;
-      if (chan_group_pushed && chan_last_q) last_chan_q <= 1'b1;
+      if (est_push) est_sent_q <= 1'b1;
+      if (slope_push) slope_sent_q <= 1'b1;
       unique case (state_q)
         ChestRun1: if (pass_end) state_q <= ChestWait1;
-        ChestWait1: if (slope_push) state_q <= ChestRun2;
+        ChestWait1: if (pass2_go) state_q <= ChestRun2;
         ChestRun2: if (pass_end) state_q <= ChestWait2;
-        ChestWait2: if (est_push) state_q <= ChestRun3;
+        ChestWait2: if (pass3_go) state_q <= ChestRun3;
         ChestRun3: if (pass_end) state_q <= ChestWait3;
-        ChestWait3: if (last_chan_q && !pipeline_busy) state_q <= ChestIdle;
+        ChestWait3: if (item_end) state_q <= ChestIdle;
         default: ;
       endcase
     end
@@ -613,6 +727,7 @@ module ykp_ul_chest
     if (!rst_n) begin
       slope_cells_q <= '0;
       est_cells_q   <= '0;
+      ref_cells_q   <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         slope_cells_q[c] <= SmallCountW'(count_step(
@@ -625,6 +740,11 @@ module ykp_ul_chest
             est_push && cell_q == cell_t'(c),
             est_pop && est_head.cell_id == cell_t'(c)
         ));
+        ref_cells_q[c] <= SmallCountW'(count_step(
+            ChanCountW'(ref_cells_q[c]),
+            ref_push && refseq.cell_id == cell_t'(c),
+            ref_pop && !ref_empty && ref_head.cell_id == cell_t'(c)
+        ));
       end
     end
   end
@@ -632,11 +752,13 @@ module ykp_ul_chest
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
       ctl.chest_busy[c] = queue_busy[c] || (active && cell_q == cell_t'(c)) ||
-          (slope_cells_q[c] != '0) || (est_cells_q[c] != '0) || chan_busy[c];
+          (tail_busy && tail_cell_q == cell_t'(c)) ||
+          (slope_cells_q[c] != '0) || (est_cells_q[c] != '0) || (ref_cells_q[c] != '0) ||
+          chan_busy[c];
     end
   end
 
   logic unused_dmrs;
-  assign unused_dmrs = ^{dmrs.pass, dmrs.last, refseq.last, dmrs.cell_id, refseq.cell_id};
+  assign unused_dmrs = ^{dmrs.pass, dmrs.last, ref_head.last};
 
 endmodule

@@ -17,6 +17,14 @@ module ykp_ul_chest_chk
     input logic pass_end,
     input logic [1:0] pass_now,
     input cell_t cell_q,
+    input cell_t ref_cell,
+    input logic ref_last,
+    input logic slope_needed,
+    input logic slope_done,
+    input logic item_load,
+    input logic scale_needed,
+    input logic scale_done,
+    input logic tail_start,
     input logic [FillW-1:0] reserved
 );
 
@@ -90,12 +98,34 @@ module ykp_ul_chest_chk
 
   // inputs belong to the item and pass in progress
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> dmrs.cell_id == cell_q && refseq.cell_id == cell_q && dmrs.pass == pass_now)
+      accept |-> dmrs.cell_id == cell_q && ref_cell == cell_q && dmrs.pass == pass_now)
   else $error("DMRS beat or reference value of another item or pass");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> dmrs.last == pass_end && refseq.last == pass_end)
+      accept |-> dmrs.last == pass_end && ref_last == pass_end)
   else $error("pass length differs from the item's subcarriers");
+
+  // pass 2 starts early, and its first value must still find the item's slope
+  logic slope_known_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || item_load) slope_known_q <= 1'b0;
+    else if (slope_done) slope_known_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) slope_needed |-> slope_known_q)
+  else $error("slope removed before the item's slope was known");
+
+  // pass 3 starts early, and its first chan value must still find the item's scale
+  logic scale_known_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tail_start) scale_known_q <= 1'b0;
+    else if (scale_done) scale_known_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) scale_needed |-> scale_known_q)
+  else $error("chan value formed before the item's scale was known");
 
   // groups in the chan buffer and groups begun never exceed its slots
   assert property (@(posedge clk) disable iff (!rst_n) reserved <= FillW'(ChanSlots))
@@ -124,5 +154,13 @@ bind ykp_ul_chest ykp_ul_chest_chk u_chk (
     .pass_end(pass_end),
     .pass_now(pass_now),
     .cell_q(cell_q),
+    .ref_cell(ref_head.cell_id),
+    .ref_last(ref_head.last),
+    .slope_needed(front_valid && front_pass == 2'd2),
+    .slope_done(cordic_done),
+    .item_load(load),
+    .scale_needed(smooth_valid && final_pass),
+    .scale_done(stats_done),
+    .tail_start(enter_pass2),
     .reserved(reserved)
 );
