@@ -1,7 +1,7 @@
 module ykp_ul_mmse
   import ykp_ul_pkg::*;
 #(
-    parameter int unsigned Engines = 7
+    parameter int unsigned Engines = 8
 ) (
     input logic clk,
     input logic rst_n,

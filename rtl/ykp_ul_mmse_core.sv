@@ -33,7 +33,11 @@ module ykp_ul_mmse_core
   localparam int unsigned AccW = ProdW + 12;
   localparam int unsigned Lanes = 4;
   localparam int unsigned MultLat = 3;
+  localparam int unsigned ResultLat = MultLat + 1;
   localparam int unsigned LowFrac = 16;
+  localparam int unsigned RhoW = 9;
+  localparam int unsigned BitsW = 5;
+  localparam int unsigned RoundW = 6;
 
   typedef struct packed {
     logic signed [WordW-1:0] q;
@@ -53,10 +57,10 @@ module ykp_ul_mmse_core
   typedef enum logic [4:0] {
     Idle,
     Gram,
+    NormExp,
     Norm,
     Column,
     Seed,
-    SeedLoad,
     NewtonT,
     NewtonY,
     Lower,
@@ -67,18 +71,29 @@ module ykp_ul_mmse_core
     Expo,
     Finish,
     MeanSeed,
-    MeanLoad,
     MeanT,
     MeanY,
-    MeanMul
+    MeanMul,
+    MeanRound
   } phase_e;
 
+  // rounding to nearest, ties up; the bit below the cut is added instead of a half LSB before the
+  // shift, which gives the same value with one carry chain less
   function automatic logic signed [AccW-1:0] rnd(input logic signed [AccW-1:0] value,
                                                  input int shift);
-    logic signed [AccW-1:0] bias;
+    logic signed [AccW-1:0] shifted;
     if (shift <= 0) return value <<< (-shift);
-    bias = AccW'(1) <<< (shift - 1);
-    return (value + bias) >>> shift;
+    shifted = value >>> shift;
+    return shifted + AccW'(value[shift-1]);
+  endfunction
+
+  // base - rnd(value, shift) in one adder with a carry in
+  function automatic logic signed [AccW-1:0] sub_rnd(input logic signed [AccW-1:0] base,
+                                                     input logic signed [AccW-1:0] value,
+                                                     input int shift);
+    logic signed [AccW-1:0] shifted;
+    shifted = value >>> shift;
+    return base + ~shifted + AccW'(!value[shift-1]);
   endfunction
 
   function automatic logic signed [WordW-1:0] sat24(input logic signed [AccW-1:0] value);
@@ -99,6 +114,8 @@ module ykp_ul_mmse_core
   cword_t lane_a[Lanes];
   cword_t lane_b[Lanes];
   logic lane_conj;
+  logic lane_accumulate;
+  logic lane_late;
   logic issue;
   logic signed [ProdW-1:0] prod_ii[Lanes];
   logic signed [ProdW-1:0] prod_qq[Lanes];
@@ -148,30 +165,54 @@ module ykp_ul_mmse_core
     );
   end
 
-  // a result arrives three cycles after its issue
-  logic [MultLat-1:0] tag_valid_q;
+  // Products are used three cycles after their issue by the real multiplies (reciprocal, pivot
+  // and mean scaling), whose imaginary operand is zero. Complex products, lane sums and running
+  // sums take one more cycle in the result registers.
+  logic [ResultLat-1:0] tag_valid_q;
+  logic [ResultLat-1:0] tag_late_q;
   logic [MultLat-1:0] tag_conj_q;
-  acc_t result[Lanes];
+  logic [MultLat-1:0] tag_accumulate_q;
+  logic product_valid;
   logic result_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) tag_valid_q <= '0;
-    else tag_valid_q <= {tag_valid_q[MultLat-2:0], issue};
+    else tag_valid_q <= {tag_valid_q[ResultLat-2:0], issue};
+    tag_late_q <= {tag_late_q[ResultLat-2:0], lane_late};
     tag_conj_q <= {tag_conj_q[MultLat-2:0], lane_conj};
+    tag_accumulate_q <= {tag_accumulate_q[MultLat-2:0], lane_accumulate};
   end
 
-  assign result_valid = tag_valid_q[MultLat-1];
+  assign product_valid = tag_valid_q[MultLat-1] && !tag_late_q[MultLat-1];
+  assign result_valid  = tag_valid_q[ResultLat-1] && tag_late_q[ResultLat-1];
 
-  always_comb begin
+  // result registers: complex product per lane, optionally added to the lane's running sum,
+  // and the sum over lanes
+  acc_t result_q[Lanes];
+  acc_t total_q;
+
+  always_ff @(posedge clk) begin
+    acc_t total;
+    total = '0;
     for (int k = 0; k < Lanes; k++) begin
+      acc_t part;
       if (tag_conj_q[MultLat-1]) begin
-        result[k].i = AccW'(prod_ii[k]) + AccW'(prod_qq[k]);
-        result[k].q = AccW'(prod_qi[k]) - AccW'(prod_iq[k]);
+        part.i = AccW'(prod_ii[k]) + AccW'(prod_qq[k]);
+        part.q = AccW'(prod_qi[k]) - AccW'(prod_iq[k]);
       end else begin
-        result[k].i = AccW'(prod_ii[k]) - AccW'(prod_qq[k]);
-        result[k].q = AccW'(prod_iq[k]) + AccW'(prod_qi[k]);
+        part.i = AccW'(prod_ii[k]) - AccW'(prod_qq[k]);
+        part.q = AccW'(prod_iq[k]) + AccW'(prod_qi[k]);
       end
+      if (tag_accumulate_q[MultLat-1]) begin
+        result_q[k].i <= result_q[k].i + part.i;
+        result_q[k].q <= result_q[k].q + part.q;
+      end else begin
+        result_q[k] <= part;
+      end
+      total.i = total.i + part.i;
+      total.q = total.q + part.q;
     end
+    total_q <= total;
   end
 
   // state of the group in work
@@ -200,7 +241,7 @@ module ykp_ul_mmse_core
   logic signed [WordW-1:0] ry_q;
   logic signed [WordW-1:0] ru_q;
   cword_t sub_q[MaxLayers][NumAntennas];
-  acc_t acc_q[NumAntennas];
+  logic signed [AccW-1:0] full_q[MaxLayers];
   logic [3:0] z_q;
   logic [GainFracW:0] gain_q[MaxLayers];
   logic [4:0] mean_b_q;
@@ -209,7 +250,6 @@ module ykp_ul_mmse_core
   logic [GainW-1:0] mean_q[MaxLayers];
 
   logic [1:0] last_layer;
-  logic [1:0] lane_mask_col;
 
   assign last_layer = 2'(layers_q - 1'b1);
   assign idle = phase_q == Idle;
@@ -224,11 +264,21 @@ module ykp_ul_mmse_core
   end
   assign exponent = exponent_q;
 
-  // seed of the reciprocal
+  // normalized argument and seed of the reciprocal
+  logic [4:0] seed_shift;
+  logic [4:0] seed_bits;
+  logic signed [WordW-1:0] seed_argument;
   logic [22:0] seed_value;
 
+  always_comb begin
+    seed_bits = 5'(bits_of(GramW'(mean_count)));
+    seed_shift = 5'(22 - bits_of(GramW'(dia_q[col_q])));
+    if (phase_q == MeanSeed) seed_argument = WordW'(mean_count) <<< (22 - int'(seed_bits));
+    else seed_argument = dia_q[col_q] <<< seed_shift;
+  end
+
   ykp_ul_mmse_seed u_seed (
-      .index(rd_q[20:15]),
+      .index(seed_argument[20:15]),
       .value(seed_value)
   );
 
@@ -236,6 +286,8 @@ module ykp_ul_mmse_core
   always_comb begin
     issue = 1'b0;
     lane_conj = 1'b0;
+    lane_accumulate = 1'b0;
+    lane_late = 1'b1;
     for (int k = 0; k < Lanes; k++) begin
       lane_a[k] = '0;
       lane_b[k] = '0;
@@ -263,23 +315,27 @@ module ykp_ul_mmse_core
       end
       NewtonT, MeanT: begin
         issue = !iss_done_q;
+        lane_late = 1'b0;
         lane_a[0].i = rd_q;
         lane_b[0].i = ry_q;
       end
       NewtonY, MeanY: begin
         issue = !iss_done_q;
+        lane_late = 1'b0;
         lane_a[0].i = ry_q;
         lane_b[0].i = ru_q;
       end
       Lower: begin
         issue = !iss_done_q;
+        lane_late = 1'b0;
         for (int k = 0; k < Lanes - 1; k++) begin
-          if (int'(col_q) + k + 1 < MaxLayers) lane_a[k] = num_q[2'(int'(col_q)+k+1)][col_q];
+          if (int'(col_q) + k + 1 < MaxLayers) lane_a[k] = num_q[col_q+2'(unsigned'(k+1))][col_q];
           lane_b[k].i = rec_q[col_q];
         end
       end
       Forward: begin
         issue = !iss_done_q && row_q != '0;
+        lane_accumulate = iss_col_q != '0;
         for (int k = 0; k < Lanes; k++) begin
           lane_a[k] = low_q[row_q][iss_col_q];
           lane_b[k] = sub_q[iss_col_q][k];
@@ -287,6 +343,7 @@ module ykp_ul_mmse_core
       end
       Scale: begin
         issue = !iss_done_q;
+        lane_late = 1'b0;
         for (int k = 0; k < Lanes; k++) begin
           lane_a[k]   = sub_q[iss_row_q][k];
           lane_b[k].i = rec_q[iss_row_q];
@@ -295,6 +352,7 @@ module ykp_ul_mmse_core
       Back: begin
         issue = !iss_done_q && row_q != last_layer;
         lane_conj = 1'b1;
+        lane_accumulate = iss_col_q != last_layer;
         for (int k = 0; k < Lanes; k++) begin
           lane_a[k] = sub_q[iss_col_q][k];
           lane_b[k] = low_q[iss_col_q][row_q];
@@ -309,6 +367,7 @@ module ykp_ul_mmse_core
       end
       MeanMul: begin
         issue = !iss_done_q;
+        lane_late = 1'b0;
         for (int k = 0; k < Lanes; k++) begin
           lane_a[k].i = WordW'(mean_sum[k] >> 17);
           lane_a[k].q = WordW'(mean_sum[k][16:0]);
@@ -319,61 +378,39 @@ module ykp_ul_mmse_core
     endcase
   end
 
-  // sums over lanes
-  acc_t lane_sum;
+  // Exponent of the finished group in three register steps. The rows of V no longer change while
+  // the gains are formed, which takes more than three cycles, so the steps run every cycle.
+  logic [BitsW-1:0] row_bits_q[MaxLayers];
+  logic signed [RhoW-1:0] rho_q[MaxLayers];
+  logic signed [WeightExpW-1:0] expo_q;
+  logic signed [RoundW-1:0] cut_q[MaxLayers];
 
-  assign lane_mask_col = (phase_q == Column) ? col_q : 2'd0;
-
-  always_comb begin
-    lane_sum = '0;
-    for (int k = 0; k < Lanes; k++) begin
-      if (phase_q != Column || 2'(k) < lane_mask_col) begin
-        lane_sum.i = lane_sum.i + result[k].i;
-        lane_sum.q = lane_sum.q + result[k].q;
-      end
-    end
-  end
-
-  // exponent and rounded weights of the finished group
-  logic signed [WeightExpW-1:0] expo_value;
-  weight_t expo_weight[MaxLayers][NumAntennas];
-
-  always_comb begin
+  always_ff @(posedge clk) begin
     int top;
-    int rho[MaxLayers];
-    int m;
-    int n;
-    int clamped;
-    top = -1000;
     for (int l = 0; l < MaxLayers; l++) begin
-      rho[l] = int'(z_q) - 32 - int'(e_q[l]) - int'(scale_q);
+      int m;
       m = 0;
       for (int a = 0; a < NumAntennas; a++) begin
         if (bits_of(GramW'(sub_q[l][a].i)) > m) m = bits_of(GramW'(sub_q[l][a].i));
         if (bits_of(GramW'(sub_q[l][a].q)) > m) m = bits_of(GramW'(sub_q[l][a].q));
       end
-      if (l < int'(layers_q) && m + rho[l] - 15 > top) top = m + rho[l] - 15;
+      row_bits_q[l] <= BitsW'(m);
+      rho_q[l] <= RhoW'(int'(z_q) - 32 - int'(e_q[l]) - int'(scale_q));
     end
-    clamped = top < -32 ? -32 : (top > 31 ? 31 : top);
-    expo_value = WeightExpW'(clamped);
+
+    top = -1000;
     for (int l = 0; l < MaxLayers; l++) begin
-      n = clamped - rho[l];
+      if (l < int'(layers_q) && int'(row_bits_q[l]) + int'(rho_q[l]) - 15 > top)
+        top = int'(row_bits_q[l]) + int'(rho_q[l]) - 15;
+    end
+    expo_q <= WeightExpW'(top < -32 ? -32 : (top > 31 ? 31 : top));
+
+    for (int l = 0; l < MaxLayers; l++) begin
+      int n;
+      n = int'(expo_q) - int'(rho_q[l]);
       if (n < -16) n = -16;
       if (n > 25) n = 25;
-      for (int a = 0; a < NumAntennas; a++) begin
-        logic signed [AccW-1:0] wi;
-        logic signed [AccW-1:0] wq;
-        wi = rnd(AccW'(sub_q[l][a].i), n);
-        wq = rnd(AccW'(sub_q[l][a].q), n);
-        if (l >= int'(layers_q)) begin
-          expo_weight[l][a] = '0;
-        end else begin
-          expo_weight[l][a].i = wi > AccW'(32767) ? 16'sd32767 :
-              (wi < -AccW'(32768) ? -16'sd32768 : 16'(wi));
-          expo_weight[l][a].q = wq > AccW'(32767) ? 16'sd32767 :
-              (wq < -AccW'(32768) ? -16'sd32768 : 16'(wq));
-        end
-      end
+      cut_q[l] <= RoundW'(n);
     end
   end
 
@@ -427,31 +464,33 @@ module ykp_ul_mmse_core
 
         Gram:
         if (result_valid) begin
-          gram_q[row_q][col_q].i <= GramW'(lane_sum.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
-          gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(lane_sum.q);
+          gram_q[row_q][col_q].i <= GramW'(total_q.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
+          gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(total_q.q);
           if (col_q == row_q) begin
             col_q <= '0;
-            if (row_q == last_layer) phase_q <= Norm;
+            if (row_q == last_layer) phase_q <= NormExp;
             else row_q <= row_q + 1'b1;
           end else begin
             col_q <= col_q + 1'b1;
           end
         end
 
+        NormExp: begin
+          for (int l = 0; l < MaxLayers; l++) e_q[l] <= 6'((bits_of(gram_q[l][l].i) - 21) >>> 1);
+          phase_q <= Norm;
+        end
+
         Norm: begin
           for (int l = 0; l < MaxLayers; l++) begin
-            logic signed [5:0] el;
-            el = 6'((bits_of(gram_q[l][l].i) - 21) >>> 1);
-            e_q[l] <= el;
             for (int a = 0; a < NumAntennas; a++) begin
-              hp_q[a][l].i <= WordW'(h_q[a][l].i) <<< (11 - el);
-              hp_q[a][l].q <= WordW'(h_q[a][l].q) <<< (11 - el);
+              hp_q[a][l].i <= WordW'(h_q[a][l].i) <<< (11 - e_q[l]);
+              hp_q[a][l].q <= WordW'(h_q[a][l].q) <<< (11 - e_q[l]);
             end
           end
           for (int i = 0; i < MaxLayers; i++) begin
             for (int j = 0; j <= i; j++) begin
               int s;
-              s = ((bits_of(gram_q[i][i].i) - 21) >>> 1) + ((bits_of(gram_q[j][j].i) - 21) >>> 1);
+              s = int'(e_q[i]) + int'(e_q[j]);
               if (s >= 0) begin
                 ap_q[i][j].i <= WordW'(gram_q[i][j].i >>> s);
                 ap_q[i][j].q <= WordW'(gram_q[i][j].q >>> s);
@@ -477,42 +516,33 @@ module ykp_ul_mmse_core
           end else if (result_valid) begin
             if (row_q == col_q) begin
               logic signed [AccW-1:0] d;
-              d = AccW'(ap_q[col_q][col_q].i) - rnd(lane_sum.i, LowFrac);
+              d = sub_rnd(AccW'(ap_q[col_q][col_q].i), total_q.i, LowFrac);
               dia_q[col_q] <= d < 1 ? WordW'(1) :
                   (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
             end else begin
-              num_q[row_q][col_q].i <= sat24(
-                  AccW'(ap_q[row_q][col_q].i) - rnd(lane_sum.i, LowFrac)
-              );
-              num_q[row_q][col_q].q <= sat24(
-                  AccW'(ap_q[row_q][col_q].q) - rnd(lane_sum.q, LowFrac)
-              );
+              num_q[row_q][col_q].i <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].i), total_q.i, LowFrac));
+              num_q[row_q][col_q].q <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].q), total_q.q, LowFrac));
             end
             if (row_q == last_layer) phase_q <= Seed;
             else row_q <= row_q + 1'b1;
           end
         end
 
-        Seed: begin
-          logic [4:0] c;
-          c = 5'(22 - bits_of(GramW'(dia_q[col_q])));
-          shift_q[col_q] <= c;
-          rd_q <= dia_q[col_q] <<< c;
-          newton_q <= 1'b0;
-          phase_q <= SeedLoad;
-        end
-
-        SeedLoad, MeanLoad: begin
+        Seed, MeanSeed: begin
+          if (phase_q == MeanSeed) mean_b_q <= seed_bits;
+          else shift_q[col_q] <= seed_shift;
+          rd_q <= seed_argument;
           ry_q <= WordW'(seed_value);
-          phase_q <= (phase_q == MeanLoad) ? MeanT : NewtonT;
+          newton_q <= 1'b0;
+          phase_q <= (phase_q == MeanSeed) ? MeanT : NewtonT;
           iss_done_q <= 1'b0;
           iss_row_q <= '0;
           iss_col_q <= '0;
         end
 
         NewtonT, MeanT:
-        if (result_valid) begin
-          ru_q <= WordW'(AccW'(1 << 23) - rnd(result[0].i, 21));
+        if (product_valid) begin
+          ru_q <= WordW'(sub_rnd(AccW'(1 << 23), AccW'(prod_ii[0]), 21));
           phase_q <= (phase_q == MeanT) ? MeanY : NewtonY;
           iss_done_q <= 1'b0;
           iss_row_q <= '0;
@@ -520,8 +550,8 @@ module ykp_ul_mmse_core
         end
 
         NewtonY, MeanY:
-        if (result_valid) begin
-          ry_q <= WordW'(rnd(result[0].i, 22));
+        if (product_valid) begin
+          ry_q <= WordW'(rnd(AccW'(prod_ii[0]), 22));
           newton_q <= !newton_q;
           iss_done_q <= 1'b0;
           iss_row_q <= '0;
@@ -531,7 +561,7 @@ module ykp_ul_mmse_core
           end else if (!newton_q) begin
             phase_q <= NewtonT;
           end else begin
-            rec_q[col_q] <= WordW'(rnd(result[0].i, 22));
+            rec_q[col_q] <= WordW'(rnd(AccW'(prod_ii[0]), 22));
             row_q <= '0;
             term_q <= '0;
             if (col_q == last_layer) begin
@@ -544,14 +574,14 @@ module ykp_ul_mmse_core
         end
 
         Lower:
-        if (result_valid) begin
+        if (product_valid) begin
           for (int k = 0; k < Lanes - 1; k++) begin
             if (int'(col_q) + k + 1 < MaxLayers) begin
-              low_q[2'(int'(col_q)+k+1)][col_q].i <= sat24(
-                  rnd(result[k].i, 27 - int'(shift_q[col_q]))
+              low_q[col_q+2'(unsigned'(k+1))][col_q].i <= sat24(
+                  rnd(AccW'(prod_ii[k]), 27 - int'(shift_q[col_q]))
               );
-              low_q[2'(int'(col_q)+k+1)][col_q].q <= sat24(
-                  rnd(result[k].q, 27 - int'(shift_q[col_q]))
+              low_q[col_q+2'(unsigned'(k+1))][col_q].q <= sat24(
+                  rnd(AccW'(prod_qi[k]), 27 - int'(shift_q[col_q]))
               );
             end
           end
@@ -559,18 +589,17 @@ module ykp_ul_mmse_core
           row_q <= col_q + 1'b1;
           phase_q <= Column;
           iss_done_q <= 1'b0;
-          iss_row_q <= '0;
           iss_col_q <= '0;
           iss_row_q <= col_q + 1'b1;
         end
 
-        // row 0 is the conjugate of h'; every later row takes its terms back to back
+        // row 0 is the conjugate of h'; every later row takes its terms back to back, and the
+        // result registers add them up
         Forward: begin
           if (row_q == '0) begin
             for (int a = 0; a < NumAntennas; a++) begin
               sub_q[0][a].i <= hp_q[a][0].i;
               sub_q[0][a].q <= -hp_q[a][0].q;
-              acc_q[a] <= '0;
             end
             iss_done_q <= 1'b0;
             iss_row_q  <= '0;
@@ -584,13 +613,8 @@ module ykp_ul_mmse_core
           end else if (result_valid) begin
             if (term_q == row_q - 1'b1) begin
               for (int a = 0; a < NumAntennas; a++) begin
-                logic signed [AccW-1:0] sum_i;
-                logic signed [AccW-1:0] sum_q;
-                sum_i = acc_q[a].i + result[a].i;
-                sum_q = acc_q[a].q + result[a].q;
-                sub_q[row_q][a].i <= sat24(AccW'(hp_q[a][row_q].i) - rnd(sum_i, LowFrac));
-                sub_q[row_q][a].q <= sat24(-AccW'(hp_q[a][row_q].q) - rnd(sum_q, LowFrac));
-                acc_q[a] <= '0;
+                sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(hp_q[a][row_q].i), result_q[a].i, LowFrac));
+                sub_q[row_q][a].q <= sat24(sub_rnd(-AccW'(hp_q[a][row_q].q), result_q[a].q, LowFrac));
               end
               term_q <= '0;
               iss_done_q <= 1'b0;
@@ -603,20 +627,16 @@ module ykp_ul_mmse_core
                 row_q <= row_q + 1'b1;
               end
             end else begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                acc_q[a].i <= acc_q[a].i + result[a].i;
-                acc_q[a].q <= acc_q[a].q + result[a].q;
-              end
               term_q <= term_q + 1'b1;
             end
           end
         end
 
         Scale: begin
-          if (result_valid) begin
+          if (product_valid) begin
             for (int a = 0; a < NumAntennas; a++) begin
-              sub_q[row_q][a].i <= sat24(rnd(result[a].i, 22 + int'(z_q) - int'(shift_q[row_q])));
-              sub_q[row_q][a].q <= sat24(rnd(result[a].q, 22 + int'(z_q) - int'(shift_q[row_q])));
+              sub_q[row_q][a].i <= sat24(rnd(AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
+              sub_q[row_q][a].q <= sat24(rnd(AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
             end
             if (row_q == last_layer) begin
               term_q  <= last_layer;
@@ -640,19 +660,13 @@ module ykp_ul_mmse_core
               term_q <= last_layer;
               iss_done_q <= 1'b0;
               iss_row_q <= '0;
-              iss_col_q <= '0;
               iss_col_q <= last_layer;
             end
           end else if (result_valid) begin
             if (term_q == row_q + 1'b1) begin
               for (int a = 0; a < NumAntennas; a++) begin
-                logic signed [AccW-1:0] sum_i;
-                logic signed [AccW-1:0] sum_q;
-                sum_i = acc_q[a].i + result[a].i;
-                sum_q = acc_q[a].q + result[a].q;
-                sub_q[row_q][a].i <= sat24(AccW'(sub_q[row_q][a].i) - rnd(sum_i, LowFrac));
-                sub_q[row_q][a].q <= sat24(AccW'(sub_q[row_q][a].q) - rnd(sum_q, LowFrac));
-                acc_q[a] <= '0;
+                sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(sub_q[row_q][a].i), result_q[a].i, LowFrac));
+                sub_q[row_q][a].q <= sat24(sub_rnd(AccW'(sub_q[row_q][a].q), result_q[a].q, LowFrac));
               end
               term_q <= last_layer;
               iss_done_q <= 1'b0;
@@ -665,10 +679,6 @@ module ykp_ul_mmse_core
                 iss_col_q <= last_layer;
               end
             end else begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                acc_q[a].i <= acc_q[a].i + result[a].i;
-                acc_q[a].q <= acc_q[a].q + result[a].q;
-              end
               term_q <= term_q - 1'b1;
             end
           end
@@ -677,7 +687,7 @@ module ykp_ul_mmse_core
         Gain:
         if (result_valid) begin
           logic signed [AccW-1:0] g;
-          g = rnd(lane_sum.i, 21 - int'(z_q));
+          g = rnd(total_q.i, 21 - int'(z_q));
           gain_q[row_q] <= g < 0 ? '0 : (g > AccW'(1 << 22) ? (GainFracW + 1)'(1 << 22) : (GainFracW + 1)'(g));
           if (row_q == last_layer) phase_q <= Expo;
           else row_q <= row_q + 1'b1;
@@ -685,30 +695,39 @@ module ykp_ul_mmse_core
 
         Expo: begin
           for (int l = 0; l < MaxLayers; l++) begin
-            for (int a = 0; a < NumAntennas; a++) weight_q[l][a] <= expo_weight[l][a];
+            for (int a = 0; a < NumAntennas; a++) begin
+              logic signed [AccW-1:0] wi;
+              logic signed [AccW-1:0] wq;
+              wi = rnd(AccW'(sub_q[l][a].i), int'(cut_q[l]));
+              wq = rnd(AccW'(sub_q[l][a].q), int'(cut_q[l]));
+              if (l >= int'(layers_q)) begin
+                weight_q[l][a] <= '0;
+              end else begin
+                weight_q[l][a].i <= wi > AccW'(32767) ? 16'sd32767 :
+                    (wi < -AccW'(32768) ? -16'sd32768 : 16'(wi));
+                weight_q[l][a].q <= wq > AccW'(32767) ? 16'sd32767 :
+                    (wq < -AccW'(32768) ? -16'sd32768 : 16'(wq));
+              end
+            end
           end
-          exponent_q <= expo_value;
+          exponent_q <= expo_q;
           phase_q <= Finish;
         end
 
         Finish: phase_q <= Idle;
 
-        MeanSeed: begin
-          logic [4:0] b;
-          b = 5'(bits_of(GramW'(mean_count)));
-          mean_b_q <= b;
-          rd_q <= WordW'(mean_count) <<< (22 - int'(b));
-          newton_q <= 1'b0;
-          phase_q <= MeanLoad;
+        MeanMul:
+        if (product_valid) begin
+          for (int l = 0; l < MaxLayers; l++) begin
+            full_q[l] <= (AccW'(prod_ii[l]) <<< 17) + AccW'(prod_qi[l]);
+          end
+          phase_q <= MeanRound;
         end
 
-        MeanMul:
-        if (result_valid) begin
+        MeanRound: begin
           for (int l = 0; l < MaxLayers; l++) begin
-            logic signed [AccW-1:0] full;
             logic signed [AccW-1:0] m;
-            full = (result[l].i <<< 17) + result[l].q;
-            m = rnd(full, 28 + int'(mean_b_q));
+            m = rnd(full_q[l], 28 + int'(mean_b_q));
             mean_q[l] <= m > AccW'(32768) ? GainW'(32768) : GainW'(m);
           end
           phase_q <= Finish;
