@@ -38,6 +38,8 @@ module ykp_ul_mmse_core
   localparam int unsigned RhoW = 9;
   localparam int unsigned BitsW = 5;
   localparam int unsigned RoundW = 6;
+  localparam int unsigned HalfW = 18;
+  localparam int unsigned ShiftedW = WordW + 18;
 
   typedef struct packed {
     logic signed [WordW-1:0] q;
@@ -69,6 +71,7 @@ module ykp_ul_mmse_core
     Back,
     Gain,
     Expo,
+    Round,
     Finish,
     MeanSeed,
     MeanT,
@@ -97,9 +100,37 @@ module ykp_ul_mmse_core
   endfunction
 
   function automatic logic signed [WordW-1:0] sat24(input logic signed [AccW-1:0] value);
-    if (value > AccW'((1 << (WordW - 1)) - 1)) return WordW'((1 << (WordW - 1)) - 1);
-    if (value < -AccW'(1 << (WordW - 1))) return WordW'(-(1 << (WordW - 1)));
+    logic [AccW-WordW:0] top;
+    top = value[AccW-1:WordW-1];
+    if (top == '0 || top == '1) return WordW'(value);
+    return value[AccW-1] ? WordW'(-(1 << (WordW - 1))) : WordW'((1 << (WordW - 1)) - 1);
+  endfunction
+
+  // pivot limited to [1, 2^22 - 1]
+  function automatic logic signed [WordW-1:0] pivot(input logic signed [AccW-1:0] value);
+    if (value[AccW-1] || value == '0) return WordW'(1);
+    if (value[AccW-2:22] != '0) return WordW'((1 << 22) - 1);
     return WordW'(value);
+  endfunction
+
+  // value shifted right by cut - 1 (left where cut < 1), limited to HalfW bits
+  function automatic logic signed [HalfW-1:0] half_cut(input logic signed [WordW-1:0] value,
+                                                       input logic signed [RoundW-1:0] cut);
+    logic signed [ShiftedW-1:0] shifted;
+    logic [ShiftedW-HalfW:0] top;
+    if (cut > 0) shifted = ShiftedW'(value) >>> (cut - 1);
+    else shifted = ShiftedW'(value) <<< (1 - cut);
+    top = shifted[ShiftedW-1:HalfW-1];
+    if (top == '0 || top == '1) return HalfW'(shifted);
+    return shifted[ShiftedW-1] ? HalfW'(-(1 << (HalfW - 1))) : HalfW'((1 << (HalfW - 1)) - 1);
+  endfunction
+
+  // (half + 1) / 2 saturated to 16 bits
+  function automatic logic signed [15:0] round_half(input logic signed [HalfW-1:0] half);
+    logic signed [HalfW:0] sum;
+    sum = ((HalfW + 1)'(half) + (HalfW + 1)'(1)) >>> 1;
+    if (sum[HalfW:15] == '0 || sum[HalfW:15] == '1) return 16'(sum);
+    return sum[HalfW] ? -16'sd32768 : 16'sd32767;
   endfunction
 
   // bits of the magnitude, ones' complement for negative values
@@ -110,12 +141,18 @@ module ykp_ul_mmse_core
     for (int b = 0; b < GramW; b++) if (magnitude[b]) bits_of = b + 1;
   endfunction
 
+  function automatic int bits_of_magnitude(input logic [WordW-1:0] magnitude);
+    bits_of_magnitude = 0;
+    for (int b = 0; b < WordW; b++) if (magnitude[b]) bits_of_magnitude = b + 1;
+  endfunction
+
   // lanes of complex multipliers
   cword_t lane_a[Lanes];
   cword_t lane_b[Lanes];
   logic lane_conj;
   logic lane_accumulate;
   logic lane_late;
+  logic lane_sigma;
   logic issue;
   logic signed [ProdW-1:0] prod_ii[Lanes];
   logic signed [ProdW-1:0] prod_qq[Lanes];
@@ -172,6 +209,7 @@ module ykp_ul_mmse_core
   logic [ResultLat-1:0] tag_late_q;
   logic [MultLat-1:0] tag_conj_q;
   logic [MultLat-1:0] tag_accumulate_q;
+  logic [MultLat-1:0] tag_sigma_q;
   logic product_valid;
   logic result_valid;
 
@@ -181,38 +219,48 @@ module ykp_ul_mmse_core
     tag_late_q <= {tag_late_q[ResultLat-2:0], lane_late};
     tag_conj_q <= {tag_conj_q[MultLat-2:0], lane_conj};
     tag_accumulate_q <= {tag_accumulate_q[MultLat-2:0], lane_accumulate};
+    tag_sigma_q <= {tag_sigma_q[MultLat-2:0], lane_sigma};
   end
 
   assign product_valid = tag_valid_q[MultLat-1] && !tag_late_q[MultLat-1];
   assign result_valid  = tag_valid_q[ResultLat-1] && tag_late_q[ResultLat-1];
 
   // result registers: complex product per lane, optionally added to the lane's running sum,
-  // and the sum over lanes
+  // and the sum over lanes; a subtrahend enters inverted with a carry in
   acc_t result_q[Lanes];
   acc_t total_q;
+  logic signed [AccW-1:0] real_add[Lanes];
+  logic signed [AccW-1:0] imag_add[Lanes];
+  logic signed [AccW-1:0] real_carry;
+  logic signed [AccW-1:0] imag_carry;
+  logic signed [AccW-1:0] sigma_add;
+
+  always_comb begin
+    logic conj;
+    conj = tag_conj_q[MultLat-1];
+    real_carry = AccW'(!conj);
+    imag_carry = AccW'(conj);
+    sigma_add = tag_sigma_q[MultLat-1] ? AccW'(sigma_q) : '0;
+    for (int k = 0; k < Lanes; k++) begin
+      real_add[k] = conj ? AccW'(prod_qq[k]) : ~AccW'(prod_qq[k]);
+      imag_add[k] = conj ? ~AccW'(prod_iq[k]) : AccW'(prod_iq[k]);
+    end
+  end
 
   always_ff @(posedge clk) begin
-    acc_t total;
-    total = '0;
     for (int k = 0; k < Lanes; k++) begin
-      acc_t part;
-      if (tag_conj_q[MultLat-1]) begin
-        part.i = AccW'(prod_ii[k]) + AccW'(prod_qq[k]);
-        part.q = AccW'(prod_qi[k]) - AccW'(prod_iq[k]);
-      end else begin
-        part.i = AccW'(prod_ii[k]) - AccW'(prod_qq[k]);
-        part.q = AccW'(prod_iq[k]) + AccW'(prod_qi[k]);
-      end
       if (tag_accumulate_q[MultLat-1]) begin
-        result_q[k].i <= result_q[k].i + part.i;
-        result_q[k].q <= result_q[k].q + part.q;
+        result_q[k].i <= result_q[k].i + AccW'(prod_ii[k]) + real_add[k] + real_carry;
+        result_q[k].q <= result_q[k].q + AccW'(prod_qi[k]) + imag_add[k] + imag_carry;
       end else begin
-        result_q[k] <= part;
+        result_q[k].i <= AccW'(prod_ii[k]) + real_add[k] + real_carry;
+        result_q[k].q <= AccW'(prod_qi[k]) + imag_add[k] + imag_carry;
       end
-      total.i = total.i + part.i;
-      total.q = total.q + part.q;
     end
-    total_q <= total;
+    total_q.i <= AccW'(prod_ii[0]) + AccW'(prod_ii[1]) + AccW'(prod_ii[2]) + AccW'(prod_ii[3]) +
+        real_add[0] + real_add[1] + real_add[2] + real_add[3] + (real_carry <<< 2) + sigma_add;
+    total_q.q <= AccW'(prod_qi[0]) + AccW'(prod_qi[1]) + AccW'(prod_qi[2]) + AccW'(prod_qi[3]) +
+        imag_add[0] + imag_add[1] + imag_add[2] + imag_add[3] + (imag_carry <<< 2);
   end
 
   // state of the group in work
@@ -288,6 +336,7 @@ module ykp_ul_mmse_core
     lane_conj = 1'b0;
     lane_accumulate = 1'b0;
     lane_late = 1'b1;
+    lane_sigma = 1'b0;
     for (int k = 0; k < Lanes; k++) begin
       lane_a[k] = '0;
       lane_b[k] = '0;
@@ -296,6 +345,7 @@ module ykp_ul_mmse_core
       Gram: begin
         issue = !iss_done_q;
         lane_conj = 1'b1;
+        lane_sigma = iss_col_q == iss_row_q;
         for (int k = 0; k < Lanes; k++) begin
           lane_a[k].i = WordW'(h_q[k][iss_col_q].i);
           lane_a[k].q = WordW'(h_q[k][iss_col_q].q);
@@ -367,7 +417,6 @@ module ykp_ul_mmse_core
       end
       MeanMul: begin
         issue = !iss_done_q;
-        lane_late = 1'b0;
         for (int k = 0; k < Lanes; k++) begin
           lane_a[k].i = WordW'(mean_sum[k] >> 17);
           lane_a[k].q = WordW'(mean_sum[k][16:0]);
@@ -388,13 +437,13 @@ module ykp_ul_mmse_core
   always_ff @(posedge clk) begin
     int top;
     for (int l = 0; l < MaxLayers; l++) begin
-      int m;
-      m = 0;
+      logic [WordW-1:0] magnitude;
+      magnitude = '0;
       for (int a = 0; a < NumAntennas; a++) begin
-        if (bits_of(GramW'(sub_q[l][a].i)) > m) m = bits_of(GramW'(sub_q[l][a].i));
-        if (bits_of(GramW'(sub_q[l][a].q)) > m) m = bits_of(GramW'(sub_q[l][a].q));
+        magnitude |= sub_q[l][a].i[WordW-1] ? ~sub_q[l][a].i : sub_q[l][a].i;
+        magnitude |= sub_q[l][a].q[WordW-1] ? ~sub_q[l][a].q : sub_q[l][a].q;
       end
-      row_bits_q[l] <= BitsW'(m);
+      row_bits_q[l] <= BitsW'(bits_of_magnitude(magnitude));
       rho_q[l] <= RhoW'(int'(z_q) - 32 - int'(e_q[l]) - int'(scale_q));
     end
 
@@ -464,7 +513,7 @@ module ykp_ul_mmse_core
 
         Gram:
         if (result_valid) begin
-          gram_q[row_q][col_q].i <= GramW'(total_q.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
+          gram_q[row_q][col_q].i <= GramW'(total_q.i);
           gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(total_q.q);
           if (col_q == row_q) begin
             col_q <= '0;
@@ -508,17 +557,12 @@ module ykp_ul_mmse_core
         // pivot and numerators of column col_q; column 0 takes them as they are
         Column: begin
           if (col_q == '0) begin
-            logic signed [AccW-1:0] d;
-            d = AccW'(ap_q[0][0].i);
-            dia_q[0] <= d < 1 ? WordW'(1) : (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
+            dia_q[0] <= pivot(AccW'(ap_q[0][0].i));
             for (int i = 1; i < MaxLayers; i++) num_q[i][0] <= ap_q[i][0];
             phase_q <= Seed;
           end else if (result_valid) begin
             if (row_q == col_q) begin
-              logic signed [AccW-1:0] d;
-              d = sub_rnd(AccW'(ap_q[col_q][col_q].i), total_q.i, LowFrac);
-              dia_q[col_q] <= d < 1 ? WordW'(1) :
-                  (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
+              dia_q[col_q] <= pivot(sub_rnd(AccW'(ap_q[col_q][col_q].i), total_q.i, LowFrac));
             end else begin
               num_q[row_q][col_q].i <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].i), total_q.i, LowFrac));
               num_q[row_q][col_q].q <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].q), total_q.q, LowFrac));
@@ -686,40 +730,54 @@ module ykp_ul_mmse_core
 
         Gain:
         if (result_valid) begin
-          logic signed [AccW-1:0] g;
-          g = rnd(total_q.i, 21 - int'(z_q));
-          gain_q[row_q] <= g < 0 ? '0 : (g > AccW'(1 << 22) ? (GainFracW + 1)'(1 << 22) : (GainFracW + 1)'(g));
+          logic signed [AccW-1:0] t;
+          logic b;
+          t = total_q.i >>> (21 - int'(z_q));
+          b = total_q.i[20-int'(z_q)];
+          if (t[AccW-1] && !(t == '1 && b)) begin
+            gain_q[row_q] <= '0;
+          end else if (!t[AccW-1] && (t[AccW-2:22] > 1 || (t[AccW-2:22] == 1 && (t[21:0] != '0 || b)))) begin
+            gain_q[row_q] <= (GainFracW + 1)'(1 << 22);
+          end else begin
+            gain_q[row_q] <= (GainFracW + 1)'(t[22:0] + 23'(b));
+          end
           if (row_q == last_layer) phase_q <= Expo;
           else row_q <= row_q + 1'b1;
         end
 
+        // Each part is shifted to keep one bit below the cut and limited to 18 bits, which keeps
+        // every saturation; Round adds that bit and saturates to 16 bits.
         Expo: begin
           for (int l = 0; l < MaxLayers; l++) begin
             for (int a = 0; a < NumAntennas; a++) begin
-              logic signed [AccW-1:0] wi;
-              logic signed [AccW-1:0] wq;
-              wi = rnd(AccW'(sub_q[l][a].i), int'(cut_q[l]));
-              wq = rnd(AccW'(sub_q[l][a].q), int'(cut_q[l]));
-              if (l >= int'(layers_q)) begin
-                weight_q[l][a] <= '0;
-              end else begin
-                weight_q[l][a].i <= wi > AccW'(32767) ? 16'sd32767 :
-                    (wi < -AccW'(32768) ? -16'sd32768 : 16'(wi));
-                weight_q[l][a].q <= wq > AccW'(32767) ? 16'sd32767 :
-                    (wq < -AccW'(32768) ? -16'sd32768 : 16'(wq));
-              end
+              sub_q[l][a].i <= WordW'(half_cut(sub_q[l][a].i, cut_q[l]));
+              sub_q[l][a].q <= WordW'(half_cut(sub_q[l][a].q, cut_q[l]));
             end
           end
           exponent_q <= expo_q;
+          phase_q <= Round;
+        end
+
+        Round: begin
+          for (int l = 0; l < MaxLayers; l++) begin
+            for (int a = 0; a < NumAntennas; a++) begin
+              if (l >= int'(layers_q)) begin
+                weight_q[l][a] <= '0;
+              end else begin
+                weight_q[l][a].i <= round_half(HalfW'(sub_q[l][a].i));
+                weight_q[l][a].q <= round_half(HalfW'(sub_q[l][a].q));
+              end
+            end
+          end
           phase_q <= Finish;
         end
 
         Finish: phase_q <= Idle;
 
         MeanMul:
-        if (product_valid) begin
+        if (result_valid) begin
           for (int l = 0; l < MaxLayers; l++) begin
-            full_q[l] <= (AccW'(prod_ii[l]) <<< 17) + AccW'(prod_qi[l]);
+            full_q[l] <= (result_q[l].i <<< 17) + result_q[l].q;
           end
           phase_q <= MeanRound;
         end
