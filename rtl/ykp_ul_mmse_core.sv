@@ -234,6 +234,7 @@ module ykp_ul_mmse_core
   logic signed [AccW-1:0] real_carry;
   logic signed [AccW-1:0] imag_carry;
   logic signed [AccW-1:0] sigma_add;
+  acc_t running[Lanes];
 
   always_comb begin
     logic conj;
@@ -244,18 +245,14 @@ module ykp_ul_mmse_core
     for (int k = 0; k < Lanes; k++) begin
       real_add[k] = conj ? AccW'(prod_qq[k]) : ~AccW'(prod_qq[k]);
       imag_add[k] = conj ? ~AccW'(prod_iq[k]) : AccW'(prod_iq[k]);
+      running[k] = tag_accumulate_q[MultLat-1] ? result_q[k] : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < Lanes; k++) begin
-      if (tag_accumulate_q[MultLat-1]) begin
-        result_q[k].i <= result_q[k].i + AccW'(prod_ii[k]) + real_add[k] + real_carry;
-        result_q[k].q <= result_q[k].q + AccW'(prod_qi[k]) + imag_add[k] + imag_carry;
-      end else begin
-        result_q[k].i <= AccW'(prod_ii[k]) + real_add[k] + real_carry;
-        result_q[k].q <= AccW'(prod_qi[k]) + imag_add[k] + imag_carry;
-      end
+      result_q[k].i <= running[k].i + AccW'(prod_ii[k]) + real_add[k] + real_carry;
+      result_q[k].q <= running[k].q + AccW'(prod_qi[k]) + imag_add[k] + imag_carry;
     end
     total_q.i <= AccW'(prod_ii[0]) + AccW'(prod_ii[1]) + AccW'(prod_ii[2]) + AccW'(prod_ii[3]) +
         real_add[0] + real_add[1] + real_add[2] + real_add[3] + (real_carry <<< 2) + sigma_add;
@@ -290,6 +287,7 @@ module ykp_ul_mmse_core
   logic signed [WordW-1:0] ru_q;
   cword_t sub_q[MaxLayers][NumAntennas];
   logic signed [AccW-1:0] full_q[MaxLayers];
+  logic signed [AccW-1:0] full[MaxLayers];
   logic [3:0] z_q;
   logic [GainFracW:0] gain_q[MaxLayers];
   logic [4:0] mean_b_q;
@@ -427,6 +425,11 @@ module ykp_ul_mmse_core
     endcase
   end
 
+  // mean gain sum times the reciprocal, from its upper and lower parts
+  always_comb begin
+    for (int l = 0; l < MaxLayers; l++) full[l] = (result_q[l].i <<< 17) + result_q[l].q;
+  end
+
   // Exponent of the finished group in three register steps. The rows of V no longer change while
   // the gains are formed, which takes more than three cycles, so the steps run every cycle.
   logic [BitsW-1:0] row_bits_q[MaxLayers];
@@ -529,12 +532,17 @@ module ykp_ul_mmse_core
           phase_q <= Norm;
         end
 
+        // row 0 of the forward substitution is the conjugate of h' and is written here
         Norm: begin
           for (int l = 0; l < MaxLayers; l++) begin
             for (int a = 0; a < NumAntennas; a++) begin
               hp_q[a][l].i <= WordW'(h_q[a][l].i) <<< (11 - e_q[l]);
               hp_q[a][l].q <= WordW'(h_q[a][l].q) <<< (11 - e_q[l]);
             end
+          end
+          for (int a = 0; a < NumAntennas; a++) begin
+            sub_q[0][a].i <= WordW'(h_q[a][0].i) <<< (11 - e_q[0]);
+            sub_q[0][a].q <= -(WordW'(h_q[a][0].q) <<< (11 - e_q[0]));
           end
           for (int i = 0; i < MaxLayers; i++) begin
             for (int j = 0; j <= i; j++) begin
@@ -608,11 +616,13 @@ module ykp_ul_mmse_core
             rec_q[col_q] <= WordW'(rnd(AccW'(prod_ii[0]), 22));
             row_q <= '0;
             term_q <= '0;
-            if (col_q == last_layer) begin
-              phase_q <= Forward;
-              iss_done_q <= 1'b1;
-            end else begin
+            if (col_q != last_layer) begin
               phase_q <= Lower;
+            end else if (last_layer == '0) begin
+              phase_q <= Scale;
+            end else begin
+              phase_q <= Forward;
+              row_q   <= 2'd1;
             end
           end
         end
@@ -637,24 +647,9 @@ module ykp_ul_mmse_core
           iss_row_q <= col_q + 1'b1;
         end
 
-        // row 0 is the conjugate of h'; every later row takes its terms back to back, and the
-        // result registers add them up
+        // rows from 1 down, their terms back to back, summed in the result registers
         Forward: begin
-          if (row_q == '0) begin
-            for (int a = 0; a < NumAntennas; a++) begin
-              sub_q[0][a].i <= hp_q[a][0].i;
-              sub_q[0][a].q <= -hp_q[a][0].q;
-            end
-            iss_done_q <= 1'b0;
-            iss_row_q  <= '0;
-            iss_col_q  <= '0;
-            if (last_layer == '0) begin
-              phase_q <= Scale;
-            end else begin
-              row_q  <= 2'd1;
-              term_q <= '0;
-            end
-          end else if (result_valid) begin
+          if (result_valid) begin
             if (term_q == row_q - 1'b1) begin
               for (int a = 0; a < NumAntennas; a++) begin
                 sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(hp_q[a][row_q].i), result_q[a].i, LowFrac));
@@ -682,31 +677,27 @@ module ykp_ul_mmse_core
               sub_q[row_q][a].i <= sat24(rnd(AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
               sub_q[row_q][a].q <= sat24(rnd(AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
             end
-            if (row_q == last_layer) begin
-              term_q  <= last_layer;
-              phase_q <= Back;
-            end else begin
+            if (row_q != last_layer) begin
               row_q <= row_q + 1'b1;
+            end else if (last_layer == '0) begin
+              phase_q <= Gain;
+              iss_done_q <= 1'b0;
+              iss_row_q <= '0;
+              iss_col_q <= '0;
+            end else begin
+              phase_q <= Back;
+              row_q <= last_layer - 1'b1;
+              term_q <= last_layer;
+              iss_done_q <= 1'b0;
+              iss_row_q <= '0;
+              iss_col_q <= last_layer;
             end
           end
         end
 
         // rows from the last up, terms from the last row down to the row below
         Back: begin
-          if (row_q == last_layer) begin
-            if (row_q == '0) begin
-              phase_q <= Gain;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= '0;
-            end else begin
-              row_q <= row_q - 1'b1;
-              term_q <= last_layer;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= last_layer;
-            end
-          end else if (result_valid) begin
+          if (result_valid) begin
             if (term_q == row_q + 1'b1) begin
               for (int a = 0; a < NumAntennas; a++) begin
                 sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(sub_q[row_q][a].i), result_q[a].i, LowFrac));
@@ -776,9 +767,7 @@ module ykp_ul_mmse_core
 
         MeanMul:
         if (result_valid) begin
-          for (int l = 0; l < MaxLayers; l++) begin
-            full_q[l] <= (result_q[l].i <<< 17) + result_q[l].q;
-          end
+          for (int l = 0; l < MaxLayers; l++) full_q[l] <= full[l];
           phase_q <= MeanRound;
         end
 
@@ -808,16 +797,15 @@ module ykp_ul_mmse_core
     end
   end
 
-  // common exponent of the substitution rows
+  // Common exponent of the substitution rows, first used by Scale. The last pivot shift is
+  // known from the last Seed on, many cycles before that.
   always_ff @(posedge clk) begin
-    if (phase_q == Forward && row_q == '0) begin
-      int cmax;
-      cmax = 0;
-      for (int l = 0; l < MaxLayers; l++) begin
-        if (l < int'(layers_q) && int'(shift_q[l]) > cmax) cmax = int'(shift_q[l]);
-      end
-      z_q <= 4'((cmax + 1) >> 1);
+    int cmax;
+    cmax = 0;
+    for (int l = 0; l < MaxLayers; l++) begin
+      if (l < int'(layers_q) && int'(shift_q[l]) > cmax) cmax = int'(shift_q[l]);
     end
+    z_q <= 4'((cmax + 1) >> 1);
   end
 
 endmodule
