@@ -69,8 +69,9 @@ module ykp_ul_mmse
     end
   end
 
-  // jobs of the engines, handed out and collected in ring order; a mean job follows the last
-  // group of an item and starts only when the collection reaches it, so that the sums are complete
+  // Jobs of the engines are handed out and collected in ring order. A mean job follows the last
+  // group of an item and forms the reciprocal of the group count at once, but it takes the gain
+  // sums only when the collection reaches it, so that they are complete.
   logic [Engines-1:0] job_valid_q;
   logic [Engines-1:0] job_mean_q;
   logic [Engines-1:0] job_started_q;
@@ -91,12 +92,14 @@ module ykp_ul_mmse
   logic [Engines-1:0] core_start;
   logic [Engines-1:0] core_flush;
   logic [Engines-1:0] core_mean_start;
+  logic [Engines-1:0] core_mean_go;
   weight_t [Engines-1:0][MaxLayers-1:0][NumAntennas-1:0] core_weight;
   logic signed [Engines-1:0][WeightExpW-1:0] core_exponent;
   logic [Engines-1:0][MaxLayers-1:0][GainFracW:0] core_gain;
   logic [Engines-1:0][MaxLayers-1:0][GainW-1:0] core_mean;
   logic [MaxLayers-1:0][GainSumW-1:0] sum_q;
-  logic [ScW-1:0] count_q;
+  logic [ScW-1:0] hand_count_q;
+  logic [ScW-1:0] mean_count_q;
 
   logic chan_drop;
   logic chan_take;
@@ -137,8 +140,9 @@ module ykp_ul_mmse
 
   for (genvar n = 0; n < Engines; n++) begin : g_engine
     assign core_start[n] = chan_take && hand_ptr_q == EngineW'(n);
-    assign core_mean_start[n] = collect_valid && collect_mean && collect_ptr_q == EngineW'(n) &&
-        !job_started_q[n] && !job_dropped_q[n];
+    assign core_mean_start[n] = hand_mean && hand_ptr_q == EngineW'(n) && !ctl.abort[mean_cell_q];
+    assign core_mean_go[n] = collect_valid && collect_mean && collect_ptr_q == EngineW'(n) &&
+        !job_dropped_q[n];
     assign core_flush[n] = job_valid_q[n] && job_started_q[n] && ctl.abort[job_cell_q[n]];
 
     ykp_ul_mmse_core #(
@@ -159,8 +163,9 @@ module ykp_ul_mmse
         .exponent(core_exponent[n]),
         .gain(core_gain[n]),
         .mean_start(core_mean_start[n]),
+        .mean_go(core_mean_go[n]),
         .mean_sum(sum_q),
-        .mean_count(count_q),
+        .mean_count(mean_count_q),
         .mean(core_mean[n])
     );
   end
@@ -187,7 +192,9 @@ module ykp_ul_mmse
         job_last_q[hand_ptr_q] <= chan.last;
         job_layers_q[hand_ptr_q] <= queue_layers_q[0];
         hand_ptr_q <= next_engine(hand_ptr_q);
+        hand_count_q <= chan.first ? ScW'(1) : hand_count_q + 1'b1;
         if (chan.last) begin
+          mean_count_q  <= chan.first ? ScW'(1) : hand_count_q + 1'b1;
           mean_owed_q   <= 1'b1;
           mean_cell_q   <= chan.cell_id;
           mean_layers_q <= queue_layers_q[0];
@@ -195,7 +202,7 @@ module ykp_ul_mmse
       end else if (hand_mean) begin
         job_valid_q[hand_ptr_q] <= 1'b1;
         job_mean_q[hand_ptr_q] <= 1'b1;
-        job_started_q[hand_ptr_q] <= 1'b0;
+        job_started_q[hand_ptr_q] <= !ctl.abort[mean_cell_q];
         job_done_q[hand_ptr_q] <= 1'b0;
         job_dropped_q[hand_ptr_q] <= ctl.abort[mean_cell_q];
         job_cell_q[hand_ptr_q] <= mean_cell_q;
@@ -206,7 +213,6 @@ module ykp_ul_mmse
 
       for (int n = 0; n < Engines; n++) begin
         if (core_done[n]) job_done_q[n] <= 1'b1;
-        if (core_mean_start[n]) job_started_q[n] <= 1'b1;
         if (job_valid_q[n] && ctl.abort[job_cell_q[n]]) job_dropped_q[n] <= 1'b1;
       end
 
@@ -226,7 +232,6 @@ module ykp_ul_mmse
     if (!rst_n) begin
       weight_valid_q <= 1'b0;
       gain_valid_q <= 1'b0;
-      count_q <= '0;
       sum_q <= '0;
     end else begin
       if (collect_group) begin
@@ -236,7 +241,6 @@ module ykp_ul_mmse
         weight.first <= job_first_q[collect_ptr_q];
         weight.last <= job_last_q[collect_ptr_q];
         weight.cell_id <= job_cell_q[collect_ptr_q];
-        count_q <= job_first_q[collect_ptr_q] ? ScW'(1) : count_q + 1'b1;
         for (int l = 0; l < MaxLayers; l++) begin
           if (l >= int'(job_layers_q[collect_ptr_q])) sum_q[l] <= '0;
           else if (job_first_q[collect_ptr_q]) sum_q[l] <= GainSumW'(core_gain[collect_ptr_q][l]);

@@ -22,6 +22,7 @@ module ykp_ul_mmse_core
 
     // mean of an item's gains
     input  logic                               mean_start,
+    input  logic                               mean_go,
     input  logic [MaxLayers-1:0][GainSumW-1:0] mean_sum,
     input  logic [      ScW-1:0]               mean_count,
     output logic [MaxLayers-1:0][   GainW-1:0] mean
@@ -76,6 +77,7 @@ module ykp_ul_mmse_core
     MeanSeed,
     MeanT,
     MeanY,
+    MeanWait,
     MeanMul,
     MeanRound
   } phase_e;
@@ -84,19 +86,23 @@ module ykp_ul_mmse_core
   // shift, which gives the same value with one carry chain less
   function automatic logic signed [AccW-1:0] rnd(input logic signed [AccW-1:0] value,
                                                  input int shift);
+    logic signed [AccW-1:0] half;
     logic signed [AccW-1:0] shifted;
     if (shift <= 0) return value <<< (-shift);
-    shifted = value >>> shift;
-    return shifted + AccW'(value[shift-1]);
+    half = value >>> (shift - 1);
+    shifted = half >>> 1;
+    return shifted + AccW'(half[0]);
   endfunction
 
   // base - rnd(value, shift) in one adder with a carry in
   function automatic logic signed [AccW-1:0] sub_rnd(input logic signed [AccW-1:0] base,
                                                      input logic signed [AccW-1:0] value,
                                                      input int shift);
+    logic signed [AccW-1:0] half;
     logic signed [AccW-1:0] shifted;
-    shifted = value >>> shift;
-    return base + ~shifted + AccW'(!value[shift-1]);
+    half = value >>> (shift - 1);
+    shifted = half >>> 1;
+    return base + ~shifted + AccW'(!half[0]);
   endfunction
 
   function automatic logic signed [WordW-1:0] sat24(input logic signed [AccW-1:0] value);
@@ -145,6 +151,8 @@ module ykp_ul_mmse_core
     bits_of_magnitude = 0;
     for (int b = 0; b < WordW; b++) if (magnitude[b]) bits_of_magnitude = b + 1;
   endfunction
+
+  logic [SigmaW-1:0] sigma_q;
 
   // lanes of complex multipliers
   cword_t lane_a[Lanes];
@@ -271,7 +279,6 @@ module ykp_ul_mmse_core
   logic newton_q;
   logic [LayerCountW-1:0] layers_q;
   logic signed [ScaleW-1:0] scale_q;
-  logic [SigmaW-1:0] sigma_q;
   chan_t h_q[NumAntennas][MaxLayers];
   gram_t gram_q[MaxLayers][MaxLayers];
   logic signed [5:0] e_q[MaxLayers];
@@ -609,7 +616,7 @@ module ykp_ul_mmse_core
           iss_row_q <= '0;
           iss_col_q <= '0;
           if (phase_q == MeanY) begin
-            phase_q <= newton_q ? MeanMul : MeanT;
+            phase_q <= newton_q ? MeanWait : MeanT;
           end else if (!newton_q) begin
             phase_q <= NewtonT;
           end else begin
@@ -721,10 +728,12 @@ module ykp_ul_mmse_core
 
         Gain:
         if (result_valid) begin
+          logic signed [AccW-1:0] half;
           logic signed [AccW-1:0] t;
           logic b;
-          t = total_q.i >>> (21 - int'(z_q));
-          b = total_q.i[20-int'(z_q)];
+          half = total_q.i >>> (20 - int'(z_q));
+          t = half >>> 1;
+          b = half[0];
           if (t[AccW-1] && !(t == '1 && b)) begin
             gain_q[row_q] <= '0;
           end else if (!t[AccW-1] && (t[AccW-2:22] > 1 || (t[AccW-2:22] == 1 && (t[21:0] != '0 || b)))) begin
@@ -764,6 +773,12 @@ module ykp_ul_mmse_core
         end
 
         Finish: phase_q <= Idle;
+
+        MeanWait:
+        if (mean_go) begin
+          phase_q <= MeanMul;
+          iss_done_q <= 1'b0;
+        end
 
         MeanMul:
         if (result_valid) begin
