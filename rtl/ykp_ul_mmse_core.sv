@@ -34,7 +34,7 @@ module ykp_ul_mmse_core
   localparam int unsigned AccW = ProdW + 12;
   localparam int unsigned Lanes = 4;
   localparam int unsigned MultLat = 3;
-  localparam int unsigned ResultLat = MultLat + 1;
+  localparam int unsigned ResultLat = MultLat + 2;
   localparam int unsigned LowFrac = 16;
   localparam int unsigned RhoW = 9;
   localparam int unsigned BitsW = 5;
@@ -160,7 +160,6 @@ module ykp_ul_mmse_core
   logic lane_conj;
   logic lane_accumulate;
   logic lane_late;
-  logic lane_sigma;
   logic issue;
   logic signed [ProdW-1:0] prod_ii[Lanes];
   logic signed [ProdW-1:0] prod_qq[Lanes];
@@ -211,13 +210,12 @@ module ykp_ul_mmse_core
   end
 
   // Products are used three cycles after their issue by the real multiplies (reciprocal, pivot
-  // and mean scaling), whose imaginary operand is zero. Complex products, lane sums and running
-  // sums take one more cycle in the result registers.
+  // and mean scaling), whose imaginary operand is zero. Complex products take one more cycle,
+  // and lane sums and running sums another one.
   logic [ResultLat-1:0] tag_valid_q;
   logic [ResultLat-1:0] tag_late_q;
   logic [MultLat-1:0] tag_conj_q;
-  logic [MultLat-1:0] tag_accumulate_q;
-  logic [MultLat-1:0] tag_sigma_q;
+  logic [MultLat:0] tag_accumulate_q;
   logic product_valid;
   logic result_valid;
 
@@ -226,46 +224,40 @@ module ykp_ul_mmse_core
     else tag_valid_q <= {tag_valid_q[ResultLat-2:0], issue};
     tag_late_q <= {tag_late_q[ResultLat-2:0], lane_late};
     tag_conj_q <= {tag_conj_q[MultLat-2:0], lane_conj};
-    tag_accumulate_q <= {tag_accumulate_q[MultLat-2:0], lane_accumulate};
-    tag_sigma_q <= {tag_sigma_q[MultLat-2:0], lane_sigma};
+    tag_accumulate_q <= {tag_accumulate_q[MultLat-1:0], lane_accumulate};
   end
 
   assign product_valid = tag_valid_q[MultLat-1] && !tag_late_q[MultLat-1];
   assign result_valid  = tag_valid_q[ResultLat-1] && tag_late_q[ResultLat-1];
 
-  // result registers: complex product per lane, optionally added to the lane's running sum,
-  // and the sum over lanes; a subtrahend enters inverted with a carry in
+  // complex product per lane; a subtrahend enters inverted with a carry in
+  acc_t part_q[Lanes];
   acc_t result_q[Lanes];
   acc_t total_q;
-  logic signed [AccW-1:0] real_add[Lanes];
-  logic signed [AccW-1:0] imag_add[Lanes];
-  logic signed [AccW-1:0] real_carry;
-  logic signed [AccW-1:0] imag_carry;
-  logic signed [AccW-1:0] sigma_add;
-  acc_t running[Lanes];
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     logic conj;
     conj = tag_conj_q[MultLat-1];
-    real_carry = AccW'(!conj);
-    imag_carry = AccW'(conj);
-    sigma_add = tag_sigma_q[MultLat-1] ? AccW'(sigma_q) : '0;
     for (int k = 0; k < Lanes; k++) begin
-      real_add[k] = conj ? AccW'(prod_qq[k]) : ~AccW'(prod_qq[k]);
-      imag_add[k] = conj ? ~AccW'(prod_iq[k]) : AccW'(prod_iq[k]);
-      running[k] = tag_accumulate_q[MultLat-1] ? result_q[k] : '0;
+      part_q[k].i <= AccW'(prod_ii[k]) + (conj ? AccW'(prod_qq[k]) : ~AccW'(prod_qq[k])) +
+          AccW'(!conj);
+      part_q[k].q <= AccW'(prod_qi[k]) + (conj ? ~AccW'(prod_iq[k]) : AccW'(prod_iq[k])) +
+          AccW'(conj);
     end
   end
 
+  // running sum per lane and sum over lanes
   always_ff @(posedge clk) begin
     for (int k = 0; k < Lanes; k++) begin
-      result_q[k].i <= running[k].i + AccW'(prod_ii[k]) + real_add[k] + real_carry;
-      result_q[k].q <= running[k].q + AccW'(prod_qi[k]) + imag_add[k] + imag_carry;
+      if (tag_accumulate_q[MultLat]) begin
+        result_q[k].i <= result_q[k].i + part_q[k].i;
+        result_q[k].q <= result_q[k].q + part_q[k].q;
+      end else begin
+        result_q[k] <= part_q[k];
+      end
     end
-    total_q.i <= AccW'(prod_ii[0]) + AccW'(prod_ii[1]) + AccW'(prod_ii[2]) + AccW'(prod_ii[3]) +
-        real_add[0] + real_add[1] + real_add[2] + real_add[3] + (real_carry <<< 2) + sigma_add;
-    total_q.q <= AccW'(prod_qi[0]) + AccW'(prod_qi[1]) + AccW'(prod_qi[2]) + AccW'(prod_qi[3]) +
-        imag_add[0] + imag_add[1] + imag_add[2] + imag_add[3] + (imag_carry <<< 2);
+    total_q.i <= (part_q[0].i + part_q[1].i) + (part_q[2].i + part_q[3].i);
+    total_q.q <= (part_q[0].q + part_q[1].q) + (part_q[2].q + part_q[3].q);
   end
 
   // state of the group in work
@@ -341,7 +333,6 @@ module ykp_ul_mmse_core
     lane_conj = 1'b0;
     lane_accumulate = 1'b0;
     lane_late = 1'b1;
-    lane_sigma = 1'b0;
     for (int k = 0; k < Lanes; k++) begin
       lane_a[k] = '0;
       lane_b[k] = '0;
@@ -350,7 +341,6 @@ module ykp_ul_mmse_core
       Gram: begin
         issue = !iss_done_q;
         lane_conj = 1'b1;
-        lane_sigma = iss_col_q == iss_row_q;
         for (int k = 0; k < Lanes; k++) begin
           lane_a[k].i = WordW'(h_q[k][iss_col_q].i);
           lane_a[k].q = WordW'(h_q[k][iss_col_q].q);
@@ -523,7 +513,7 @@ module ykp_ul_mmse_core
 
         Gram:
         if (result_valid) begin
-          gram_q[row_q][col_q].i <= GramW'(total_q.i);
+          gram_q[row_q][col_q].i <= GramW'(total_q.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
           gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(total_q.q);
           if (col_q == row_q) begin
             col_q <= '0;
