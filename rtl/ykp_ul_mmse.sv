@@ -98,6 +98,11 @@ module ykp_ul_mmse
   logic [Engines-1:0][MaxLayers-1:0][GainFracW:0] core_gain;
   logic [Engines-1:0][MaxLayers-1:0][GainW-1:0] core_mean;
   logic [MaxLayers-1:0][GainSumW-1:0] sum_q;
+  logic pick_valid_q;
+  logic pick_first_q;
+  logic [LayerCountW-1:0] pick_layers_q;
+  logic [MaxLayers-1:0][GainFracW:0] pick_gain_q;
+  logic [Engines-1:0] mean_go_q;
   logic [ScW-1:0] hand_count_q;
   logic [ScW-1:0] mean_count_q;
 
@@ -138,11 +143,35 @@ module ykp_ul_mmse
   assign collect_gain = collect_valid && !job_dropped_q[collect_ptr_q] && collect_mean &&
       collect_ready && (!gain_valid_q || gain.ready);
 
+  // The accepted beat reaches its engine one cycle later, so that no port drives the enables of
+  // the engines' input registers.
+  chan_t [NumAntennas-1:0][MaxLayers-1:0] beat_chan_q;
+  logic [SigmaW-1:0] beat_sigma_q;
+  logic signed [ScaleW-1:0] beat_scale_q;
+  logic [LayerCountW-1:0] beat_layers_q;
+  logic [Engines-1:0] start_q;
+
+  always_ff @(posedge clk) begin
+    beat_chan_q   <= chan.chan;
+    beat_sigma_q  <= chan.sigma;
+    beat_scale_q  <= chan.scale;
+    beat_layers_q <= queue_layers_q[0];
+    if (!rst_n) start_q <= '0;
+    else start_q <= core_start;
+  end
+
   for (genvar n = 0; n < Engines; n++) begin : g_engine
     assign core_start[n] = chan_take && hand_ptr_q == EngineW'(n);
     assign core_mean_start[n] = hand_mean && hand_ptr_q == EngineW'(n) && !ctl.abort[mean_cell_q];
     assign core_mean_go[n] = collect_valid && collect_mean && collect_ptr_q == EngineW'(n) &&
         !job_dropped_q[n];
+
+    // The last group's gains reach the sums two cycles after its collection, and the engine
+    // reads them one cycle after it sees mean_go_q.
+    always_ff @(posedge clk) begin
+      if (!rst_n) mean_go_q[n] <= 1'b0;
+      else mean_go_q[n] <= core_mean_go[n];
+    end
     assign core_flush[n] = job_valid_q[n] && job_started_q[n] && ctl.abort[job_cell_q[n]];
 
     ykp_ul_mmse_core #(
@@ -152,18 +181,18 @@ module ykp_ul_mmse
         .clk(clk),
         .rst_n(rst_n),
         .flush(core_flush[n]),
-        .start(core_start[n]),
-        .chan(chan.chan),
-        .sigma(chan.sigma),
-        .scale(chan.scale),
-        .layers(queue_layers_q[0]),
+        .start(start_q[n]),
+        .chan(beat_chan_q),
+        .sigma(beat_sigma_q),
+        .scale(beat_scale_q),
+        .layers(beat_layers_q),
         .idle(core_idle[n]),
         .done(core_done[n]),
         .weight(core_weight[n]),
         .exponent(core_exponent[n]),
         .gain(core_gain[n]),
         .mean_start(core_mean_start[n]),
-        .mean_go(core_mean_go[n]),
+        .mean_go(mean_go_q[n]),
         .mean_sum(sum_q),
         .mean_count(mean_count_q),
         .mean(core_mean[n])
@@ -233,7 +262,23 @@ module ykp_ul_mmse
       weight_valid_q <= 1'b0;
       gain_valid_q <= 1'b0;
       sum_q <= '0;
+      pick_valid_q <= 1'b0;
     end else begin
+      // gains of a collected group, added to the item's sums in the next cycle
+      pick_valid_q <= collect_group;
+      if (collect_group) begin
+        pick_first_q  <= job_first_q[collect_ptr_q];
+        pick_layers_q <= job_layers_q[collect_ptr_q];
+        pick_gain_q   <= core_gain[collect_ptr_q];
+      end
+      if (pick_valid_q) begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          if (l >= int'(pick_layers_q)) sum_q[l] <= '0;
+          else if (pick_first_q) sum_q[l] <= GainSumW'(pick_gain_q[l]);
+          else sum_q[l] <= sum_q[l] + GainSumW'(pick_gain_q[l]);
+        end
+      end
+
       if (collect_group) begin
         weight_valid_q <= 1'b1;
         weight.weight <= core_weight[collect_ptr_q];
@@ -241,11 +286,6 @@ module ykp_ul_mmse
         weight.first <= job_first_q[collect_ptr_q];
         weight.last <= job_last_q[collect_ptr_q];
         weight.cell_id <= job_cell_q[collect_ptr_q];
-        for (int l = 0; l < MaxLayers; l++) begin
-          if (l >= int'(job_layers_q[collect_ptr_q])) sum_q[l] <= '0;
-          else if (job_first_q[collect_ptr_q]) sum_q[l] <= GainSumW'(core_gain[collect_ptr_q][l]);
-          else sum_q[l] <= sum_q[l] + GainSumW'(core_gain[collect_ptr_q][l]);
-        end
       end else if (weight.valid && weight.ready) begin
         weight_valid_q <= 1'b0;
       end

@@ -463,330 +463,331 @@ module ykp_ul_mmse_core
     end
   end
 
-  // phase sequence and write-back of results
+  // Phase sequence and write-back of results. Reset and flush take only the control state and
+  // override the rest of the block, so that no data register's enable waits for them.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      phase_q <= Idle;
-      iss_done_q <= 1'b1;
-    end else begin
-      // next issue position; a phase or row that is entered starts it again below
-      if (issue) begin
-        unique case (phase_q)
-          Gram: begin
-            if (iss_col_q == iss_row_q) begin
-              iss_col_q <= '0;
-              iss_row_q <= iss_row_q + 1'b1;
-              if (iss_row_q == last_layer) iss_done_q <= 1'b1;
-            end else begin
-              iss_col_q <= iss_col_q + 1'b1;
-            end
-          end
-          Column, Scale, Gain: begin
+    // next issue position; a phase or row that is entered starts it again below
+    if (issue) begin
+      unique case (phase_q)
+        Gram: begin
+          if (iss_col_q == iss_row_q) begin
+            iss_col_q <= '0;
             iss_row_q <= iss_row_q + 1'b1;
             if (iss_row_q == last_layer) iss_done_q <= 1'b1;
-          end
-          Forward: begin
+          end else begin
             iss_col_q <= iss_col_q + 1'b1;
-            if (iss_col_q == row_q - 1'b1) iss_done_q <= 1'b1;
           end
-          Back: begin
-            iss_col_q <= iss_col_q - 1'b1;
-            if (iss_col_q == row_q + 1'b1) iss_done_q <= 1'b1;
-          end
-          default: iss_done_q <= 1'b1;
-        endcase
+        end
+        Column, Scale, Gain: begin
+          iss_row_q <= iss_row_q + 1'b1;
+          if (iss_row_q == last_layer) iss_done_q <= 1'b1;
+        end
+        Forward: begin
+          iss_col_q <= iss_col_q + 1'b1;
+          if (iss_col_q == row_q - 1'b1) iss_done_q <= 1'b1;
+        end
+        Back: begin
+          iss_col_q <= iss_col_q - 1'b1;
+          if (iss_col_q == row_q + 1'b1) iss_done_q <= 1'b1;
+        end
+        default: iss_done_q <= 1'b1;
+      endcase
+    end
+
+    unique case (phase_q)
+      Idle: begin
+        if (start) begin
+          phase_q <= Gram;
+          row_q <= '0;
+          col_q <= '0;
+          iss_done_q <= 1'b0;
+          iss_row_q <= '0;
+          iss_col_q <= '0;
+        end else if (mean_start) begin
+          phase_q <= MeanSeed;
+        end
       end
 
-      unique case (phase_q)
-        Idle: begin
-          if (start) begin
-            phase_q <= Gram;
-            row_q <= '0;
-            col_q <= '0;
+      Gram:
+      if (result_valid) begin
+        gram_q[row_q][col_q].i <= GramW'(total_q.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
+        gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(total_q.q);
+        if (col_q == row_q) begin
+          col_q <= '0;
+          if (row_q == last_layer) phase_q <= NormExp;
+          else row_q <= row_q + 1'b1;
+        end else begin
+          col_q <= col_q + 1'b1;
+        end
+      end
+
+      NormExp: begin
+        for (int l = 0; l < MaxLayers; l++) e_q[l] <= 6'((bits_of(gram_q[l][l].i) - 21) >>> 1);
+        phase_q <= Norm;
+      end
+
+      // row 0 of the forward substitution is the conjugate of h' and is written here
+      Norm: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          for (int a = 0; a < NumAntennas; a++) begin
+            hp_q[a][l].i <= WordW'(h_q[a][l].i) <<< (11 - e_q[l]);
+            hp_q[a][l].q <= WordW'(h_q[a][l].q) <<< (11 - e_q[l]);
+          end
+        end
+        for (int a = 0; a < NumAntennas; a++) begin
+          sub_q[0][a].i <= WordW'(h_q[a][0].i) <<< (11 - e_q[0]);
+          sub_q[0][a].q <= -(WordW'(h_q[a][0].q) <<< (11 - e_q[0]));
+        end
+        for (int i = 0; i < MaxLayers; i++) begin
+          for (int j = 0; j <= i; j++) begin
+            int s;
+            s = int'(e_q[i]) + int'(e_q[j]);
+            if (s >= 0) begin
+              ap_q[i][j].i <= WordW'(gram_q[i][j].i >>> s);
+              ap_q[i][j].q <= WordW'(gram_q[i][j].q >>> s);
+            end else begin
+              ap_q[i][j].i <= WordW'(gram_q[i][j].i <<< (-s));
+              ap_q[i][j].q <= WordW'(gram_q[i][j].q <<< (-s));
+            end
+          end
+        end
+        col_q   <= '0;
+        row_q   <= '0;
+        phase_q <= Column;
+      end
+
+      // pivot and numerators of column col_q; column 0 takes them as they are
+      Column: begin
+        if (col_q == '0) begin
+          dia_q[0] <= pivot(AccW'(ap_q[0][0].i));
+          for (int i = 1; i < MaxLayers; i++) num_q[i][0] <= ap_q[i][0];
+          phase_q <= Seed;
+        end else if (result_valid) begin
+          if (row_q == col_q) begin
+            dia_q[col_q] <= pivot(sub_rnd(AccW'(ap_q[col_q][col_q].i), total_q.i, LowFrac));
+          end else begin
+            num_q[row_q][col_q].i <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].i), total_q.i, LowFrac));
+            num_q[row_q][col_q].q <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].q), total_q.q, LowFrac));
+          end
+          if (row_q == last_layer) phase_q <= Seed;
+          else row_q <= row_q + 1'b1;
+        end
+      end
+
+      Seed, MeanSeed: begin
+        if (phase_q == MeanSeed) mean_b_q <= seed_bits;
+        else shift_q[col_q] <= seed_shift;
+        rd_q <= seed_argument;
+        ry_q <= WordW'(seed_value);
+        newton_q <= 1'b0;
+        phase_q <= (phase_q == MeanSeed) ? MeanT : NewtonT;
+        iss_done_q <= 1'b0;
+        iss_row_q <= '0;
+        iss_col_q <= '0;
+      end
+
+      NewtonT, MeanT:
+      if (product_valid) begin
+        ru_q <= WordW'(sub_rnd(AccW'(1 << 23), AccW'(prod_ii[0]), 21));
+        phase_q <= (phase_q == MeanT) ? MeanY : NewtonY;
+        iss_done_q <= 1'b0;
+        iss_row_q <= '0;
+        iss_col_q <= '0;
+      end
+
+      NewtonY, MeanY:
+      if (product_valid) begin
+        ry_q <= WordW'(rnd(AccW'(prod_ii[0]), 22));
+        newton_q <= !newton_q;
+        iss_done_q <= 1'b0;
+        iss_row_q <= '0;
+        iss_col_q <= '0;
+        if (phase_q == MeanY) begin
+          phase_q <= newton_q ? MeanWait : MeanT;
+        end else if (!newton_q) begin
+          phase_q <= NewtonT;
+        end else begin
+          rec_q[col_q] <= WordW'(rnd(AccW'(prod_ii[0]), 22));
+          row_q <= '0;
+          term_q <= '0;
+          if (col_q != last_layer) begin
+            phase_q <= Lower;
+          end else if (last_layer == '0) begin
+            phase_q <= Scale;
+          end else begin
+            phase_q <= Forward;
+            row_q   <= 2'd1;
+          end
+        end
+      end
+
+      Lower:
+      if (product_valid) begin
+        for (int k = 0; k < Lanes - 1; k++) begin
+          if (int'(col_q) + k + 1 < MaxLayers) begin
+            low_q[col_q+2'(unsigned'(k+1))][col_q].i <= sat24(
+                rnd(AccW'(prod_ii[k]), 27 - int'(shift_q[col_q]))
+            );
+            low_q[col_q+2'(unsigned'(k+1))][col_q].q <= sat24(
+                rnd(AccW'(prod_qi[k]), 27 - int'(shift_q[col_q]))
+            );
+          end
+        end
+        col_q <= col_q + 1'b1;
+        row_q <= col_q + 1'b1;
+        phase_q <= Column;
+        iss_done_q <= 1'b0;
+        iss_col_q <= '0;
+        iss_row_q <= col_q + 1'b1;
+      end
+
+      // rows from 1 down, their terms back to back, summed in the result registers
+      Forward: begin
+        if (result_valid) begin
+          if (term_q == row_q - 1'b1) begin
+            for (int a = 0; a < NumAntennas; a++) begin
+              sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(hp_q[a][row_q].i), result_q[a].i, LowFrac));
+              sub_q[row_q][a].q <= sat24(sub_rnd(-AccW'(hp_q[a][row_q].q), result_q[a].q, LowFrac));
+            end
+            term_q <= '0;
             iss_done_q <= 1'b0;
             iss_row_q <= '0;
             iss_col_q <= '0;
-          end else if (mean_start) begin
-            phase_q <= MeanSeed;
-          end
-        end
-
-        Gram:
-        if (result_valid) begin
-          gram_q[row_q][col_q].i <= GramW'(total_q.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
-          gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(total_q.q);
-          if (col_q == row_q) begin
-            col_q <= '0;
-            if (row_q == last_layer) phase_q <= NormExp;
-            else row_q <= row_q + 1'b1;
-          end else begin
-            col_q <= col_q + 1'b1;
-          end
-        end
-
-        NormExp: begin
-          for (int l = 0; l < MaxLayers; l++) e_q[l] <= 6'((bits_of(gram_q[l][l].i) - 21) >>> 1);
-          phase_q <= Norm;
-        end
-
-        // row 0 of the forward substitution is the conjugate of h' and is written here
-        Norm: begin
-          for (int l = 0; l < MaxLayers; l++) begin
-            for (int a = 0; a < NumAntennas; a++) begin
-              hp_q[a][l].i <= WordW'(h_q[a][l].i) <<< (11 - e_q[l]);
-              hp_q[a][l].q <= WordW'(h_q[a][l].q) <<< (11 - e_q[l]);
-            end
-          end
-          for (int a = 0; a < NumAntennas; a++) begin
-            sub_q[0][a].i <= WordW'(h_q[a][0].i) <<< (11 - e_q[0]);
-            sub_q[0][a].q <= -(WordW'(h_q[a][0].q) <<< (11 - e_q[0]));
-          end
-          for (int i = 0; i < MaxLayers; i++) begin
-            for (int j = 0; j <= i; j++) begin
-              int s;
-              s = int'(e_q[i]) + int'(e_q[j]);
-              if (s >= 0) begin
-                ap_q[i][j].i <= WordW'(gram_q[i][j].i >>> s);
-                ap_q[i][j].q <= WordW'(gram_q[i][j].q >>> s);
-              end else begin
-                ap_q[i][j].i <= WordW'(gram_q[i][j].i <<< (-s));
-                ap_q[i][j].q <= WordW'(gram_q[i][j].q <<< (-s));
-              end
-            end
-          end
-          col_q   <= '0;
-          row_q   <= '0;
-          phase_q <= Column;
-        end
-
-        // pivot and numerators of column col_q; column 0 takes them as they are
-        Column: begin
-          if (col_q == '0) begin
-            dia_q[0] <= pivot(AccW'(ap_q[0][0].i));
-            for (int i = 1; i < MaxLayers; i++) num_q[i][0] <= ap_q[i][0];
-            phase_q <= Seed;
-          end else if (result_valid) begin
-            if (row_q == col_q) begin
-              dia_q[col_q] <= pivot(sub_rnd(AccW'(ap_q[col_q][col_q].i), total_q.i, LowFrac));
-            end else begin
-              num_q[row_q][col_q].i <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].i), total_q.i, LowFrac));
-              num_q[row_q][col_q].q <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].q), total_q.q, LowFrac));
-            end
-            if (row_q == last_layer) phase_q <= Seed;
-            else row_q <= row_q + 1'b1;
-          end
-        end
-
-        Seed, MeanSeed: begin
-          if (phase_q == MeanSeed) mean_b_q <= seed_bits;
-          else shift_q[col_q] <= seed_shift;
-          rd_q <= seed_argument;
-          ry_q <= WordW'(seed_value);
-          newton_q <= 1'b0;
-          phase_q <= (phase_q == MeanSeed) ? MeanT : NewtonT;
-          iss_done_q <= 1'b0;
-          iss_row_q <= '0;
-          iss_col_q <= '0;
-        end
-
-        NewtonT, MeanT:
-        if (product_valid) begin
-          ru_q <= WordW'(sub_rnd(AccW'(1 << 23), AccW'(prod_ii[0]), 21));
-          phase_q <= (phase_q == MeanT) ? MeanY : NewtonY;
-          iss_done_q <= 1'b0;
-          iss_row_q <= '0;
-          iss_col_q <= '0;
-        end
-
-        NewtonY, MeanY:
-        if (product_valid) begin
-          ry_q <= WordW'(rnd(AccW'(prod_ii[0]), 22));
-          newton_q <= !newton_q;
-          iss_done_q <= 1'b0;
-          iss_row_q <= '0;
-          iss_col_q <= '0;
-          if (phase_q == MeanY) begin
-            phase_q <= newton_q ? MeanWait : MeanT;
-          end else if (!newton_q) begin
-            phase_q <= NewtonT;
-          end else begin
-            rec_q[col_q] <= WordW'(rnd(AccW'(prod_ii[0]), 22));
-            row_q <= '0;
-            term_q <= '0;
-            if (col_q != last_layer) begin
-              phase_q <= Lower;
-            end else if (last_layer == '0) begin
+            if (row_q == last_layer) begin
+              row_q   <= '0;
               phase_q <= Scale;
             end else begin
-              phase_q <= Forward;
-              row_q   <= 2'd1;
-            end
-          end
-        end
-
-        Lower:
-        if (product_valid) begin
-          for (int k = 0; k < Lanes - 1; k++) begin
-            if (int'(col_q) + k + 1 < MaxLayers) begin
-              low_q[col_q+2'(unsigned'(k+1))][col_q].i <= sat24(
-                  rnd(AccW'(prod_ii[k]), 27 - int'(shift_q[col_q]))
-              );
-              low_q[col_q+2'(unsigned'(k+1))][col_q].q <= sat24(
-                  rnd(AccW'(prod_qi[k]), 27 - int'(shift_q[col_q]))
-              );
-            end
-          end
-          col_q <= col_q + 1'b1;
-          row_q <= col_q + 1'b1;
-          phase_q <= Column;
-          iss_done_q <= 1'b0;
-          iss_col_q <= '0;
-          iss_row_q <= col_q + 1'b1;
-        end
-
-        // rows from 1 down, their terms back to back, summed in the result registers
-        Forward: begin
-          if (result_valid) begin
-            if (term_q == row_q - 1'b1) begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(hp_q[a][row_q].i), result_q[a].i, LowFrac));
-                sub_q[row_q][a].q <= sat24(sub_rnd(-AccW'(hp_q[a][row_q].q), result_q[a].q, LowFrac));
-              end
-              term_q <= '0;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= '0;
-              if (row_q == last_layer) begin
-                row_q   <= '0;
-                phase_q <= Scale;
-              end else begin
-                row_q <= row_q + 1'b1;
-              end
-            end else begin
-              term_q <= term_q + 1'b1;
-            end
-          end
-        end
-
-        Scale: begin
-          if (product_valid) begin
-            for (int a = 0; a < NumAntennas; a++) begin
-              sub_q[row_q][a].i <= sat24(rnd(AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
-              sub_q[row_q][a].q <= sat24(rnd(AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
-            end
-            if (row_q != last_layer) begin
               row_q <= row_q + 1'b1;
-            end else if (last_layer == '0) begin
+            end
+          end else begin
+            term_q <= term_q + 1'b1;
+          end
+        end
+      end
+
+      Scale: begin
+        if (product_valid) begin
+          for (int a = 0; a < NumAntennas; a++) begin
+            sub_q[row_q][a].i <= sat24(rnd(AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
+            sub_q[row_q][a].q <= sat24(rnd(AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
+          end
+          if (row_q != last_layer) begin
+            row_q <= row_q + 1'b1;
+          end else if (last_layer == '0) begin
+            phase_q <= Gain;
+            iss_done_q <= 1'b0;
+            iss_row_q <= '0;
+            iss_col_q <= '0;
+          end else begin
+            phase_q <= Back;
+            row_q <= last_layer - 1'b1;
+            term_q <= last_layer;
+            iss_done_q <= 1'b0;
+            iss_row_q <= '0;
+            iss_col_q <= last_layer;
+          end
+        end
+      end
+
+      // rows from the last up, terms from the last row down to the row below
+      Back: begin
+        if (result_valid) begin
+          if (term_q == row_q + 1'b1) begin
+            for (int a = 0; a < NumAntennas; a++) begin
+              sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(sub_q[row_q][a].i), result_q[a].i, LowFrac));
+              sub_q[row_q][a].q <= sat24(sub_rnd(AccW'(sub_q[row_q][a].q), result_q[a].q, LowFrac));
+            end
+            term_q <= last_layer;
+            iss_done_q <= 1'b0;
+            iss_row_q <= '0;
+            iss_col_q <= '0;
+            if (row_q == '0) begin
               phase_q <= Gain;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= '0;
             end else begin
-              phase_q <= Back;
-              row_q <= last_layer - 1'b1;
-              term_q <= last_layer;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
+              row_q <= row_q - 1'b1;
               iss_col_q <= last_layer;
             end
-          end
-        end
-
-        // rows from the last up, terms from the last row down to the row below
-        Back: begin
-          if (result_valid) begin
-            if (term_q == row_q + 1'b1) begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(sub_q[row_q][a].i), result_q[a].i, LowFrac));
-                sub_q[row_q][a].q <= sat24(sub_rnd(AccW'(sub_q[row_q][a].q), result_q[a].q, LowFrac));
-              end
-              term_q <= last_layer;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= '0;
-              if (row_q == '0) begin
-                phase_q <= Gain;
-              end else begin
-                row_q <= row_q - 1'b1;
-                iss_col_q <= last_layer;
-              end
-            end else begin
-              term_q <= term_q - 1'b1;
-            end
-          end
-        end
-
-        Gain:
-        if (result_valid) begin
-          logic signed [AccW-1:0] half;
-          logic signed [AccW-1:0] t;
-          logic b;
-          half = total_q.i >>> (20 - int'(z_q));
-          t = half >>> 1;
-          b = half[0];
-          if (t[AccW-1] && !(t == '1 && b)) begin
-            gain_q[row_q] <= '0;
-          end else if (!t[AccW-1] && (t[AccW-2:22] > 1 || (t[AccW-2:22] == 1 && (t[21:0] != '0 || b)))) begin
-            gain_q[row_q] <= (GainFracW + 1)'(1 << 22);
           end else begin
-            gain_q[row_q] <= (GainFracW + 1)'(t[22:0] + 23'(b));
+            term_q <= term_q - 1'b1;
           end
-          if (row_q == last_layer) phase_q <= Expo;
-          else row_q <= row_q + 1'b1;
         end
+      end
 
-        // Each part is shifted to keep one bit below the cut and limited to 18 bits, which keeps
-        // every saturation; Round adds that bit and saturates to 16 bits.
-        Expo: begin
-          for (int l = 0; l < MaxLayers; l++) begin
-            for (int a = 0; a < NumAntennas; a++) begin
-              sub_q[l][a].i <= WordW'(half_cut(sub_q[l][a].i, cut_q[l]));
-              sub_q[l][a].q <= WordW'(half_cut(sub_q[l][a].q, cut_q[l]));
+      Gain:
+      if (result_valid) begin
+        logic signed [AccW-1:0] half;
+        logic signed [AccW-1:0] t;
+        logic b;
+        half = total_q.i >>> (20 - int'(z_q));
+        t = half >>> 1;
+        b = half[0];
+        if (t[AccW-1] && !(t == '1 && b)) begin
+          gain_q[row_q] <= '0;
+        end else if (!t[AccW-1] && (t[AccW-2:22] > 1 || (t[AccW-2:22] == 1 && (t[21:0] != '0 || b)))) begin
+          gain_q[row_q] <= (GainFracW + 1)'(1 << 22);
+        end else begin
+          gain_q[row_q] <= (GainFracW + 1)'(t[22:0] + 23'(b));
+        end
+        if (row_q == last_layer) phase_q <= Expo;
+        else row_q <= row_q + 1'b1;
+      end
+
+      // Each part is shifted to keep one bit below the cut and limited to 18 bits, which keeps
+      // every saturation; Round adds that bit and saturates to 16 bits.
+      Expo: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          for (int a = 0; a < NumAntennas; a++) begin
+            sub_q[l][a].i <= WordW'(half_cut(sub_q[l][a].i, cut_q[l]));
+            sub_q[l][a].q <= WordW'(half_cut(sub_q[l][a].q, cut_q[l]));
+          end
+        end
+        exponent_q <= expo_q;
+        phase_q <= Round;
+      end
+
+      Round: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          for (int a = 0; a < NumAntennas; a++) begin
+            if (l >= int'(layers_q)) begin
+              weight_q[l][a] <= '0;
+            end else begin
+              weight_q[l][a].i <= round_half(HalfW'(sub_q[l][a].i));
+              weight_q[l][a].q <= round_half(HalfW'(sub_q[l][a].q));
             end
           end
-          exponent_q <= expo_q;
-          phase_q <= Round;
         end
+        phase_q <= Finish;
+      end
 
-        Round: begin
-          for (int l = 0; l < MaxLayers; l++) begin
-            for (int a = 0; a < NumAntennas; a++) begin
-              if (l >= int'(layers_q)) begin
-                weight_q[l][a] <= '0;
-              end else begin
-                weight_q[l][a].i <= round_half(HalfW'(sub_q[l][a].i));
-                weight_q[l][a].q <= round_half(HalfW'(sub_q[l][a].q));
-              end
-            end
-          end
-          phase_q <= Finish;
+      Finish: phase_q <= Idle;
+
+      MeanWait:
+      if (mean_go) begin
+        phase_q <= MeanMul;
+        iss_done_q <= 1'b0;
+      end
+
+      MeanMul:
+      if (result_valid) begin
+        for (int l = 0; l < MaxLayers; l++) full_q[l] <= full[l];
+        phase_q <= MeanRound;
+      end
+
+      MeanRound: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          logic signed [AccW-1:0] m;
+          m = rnd(full_q[l], 28 + int'(mean_b_q));
+          mean_q[l] <= m > AccW'(32768) ? GainW'(32768) : GainW'(m);
         end
+        phase_q <= Finish;
+      end
 
-        Finish: phase_q <= Idle;
+      default: phase_q <= Idle;
+    endcase
 
-        MeanWait:
-        if (mean_go) begin
-          phase_q <= MeanMul;
-          iss_done_q <= 1'b0;
-        end
-
-        MeanMul:
-        if (result_valid) begin
-          for (int l = 0; l < MaxLayers; l++) full_q[l] <= full[l];
-          phase_q <= MeanRound;
-        end
-
-        MeanRound: begin
-          for (int l = 0; l < MaxLayers; l++) begin
-            logic signed [AccW-1:0] m;
-            m = rnd(full_q[l], 28 + int'(mean_b_q));
-            mean_q[l] <= m > AccW'(32768) ? GainW'(32768) : GainW'(m);
-          end
-          phase_q <= Finish;
-        end
-
-        default: phase_q <= Idle;
-      endcase
+    if (!rst_n || flush) begin
+      phase_q <= Idle;
+      iss_done_q <= 1'b1;
     end
   end
 
