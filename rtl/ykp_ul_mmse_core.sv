@@ -95,9 +95,8 @@ module ykp_ul_mmse_core
   endfunction
 
   // base - rnd(value, shift) in one adder with a carry in
-  function automatic logic signed [AccW-1:0] sub_rnd(input logic signed [AccW-1:0] base,
-                                                     input logic signed [AccW-1:0] value,
-                                                     input int shift);
+  function automatic logic signed [AccW-1:0] sub_rnd(
+      input logic signed [AccW-1:0] base, input logic signed [AccW-1:0] value, input int shift);
     logic signed [AccW-1:0] half;
     logic signed [AccW-1:0] shifted;
     half = value >>> (shift - 1);
@@ -231,7 +230,7 @@ module ykp_ul_mmse_core
   assign result_valid  = tag_valid_q[ResultLat-1] && tag_late_q[ResultLat-1];
 
   // complex product per lane; a subtrahend enters inverted with a carry in
-  acc_t part_q[Lanes];
+  acc_t part_q  [Lanes];
   acc_t result_q[Lanes];
   acc_t total_q;
 
@@ -316,7 +315,7 @@ module ykp_ul_mmse_core
   logic [22:0] seed_value;
 
   always_comb begin
-    seed_bits = 5'(bits_of(GramW'(mean_count)));
+    seed_bits  = 5'(bits_of(GramW'(mean_count)));
     seed_shift = 5'(22 - bits_of(GramW'(dia_q[col_q])));
     if (phase_q == MeanSeed) seed_argument = WordW'(mean_count) <<< (22 - int'(seed_bits));
     else seed_argument = dia_q[col_q] <<< seed_shift;
@@ -566,8 +565,12 @@ module ykp_ul_mmse_core
           if (row_q == col_q) begin
             dia_q[col_q] <= pivot(sub_rnd(AccW'(ap_q[col_q][col_q].i), total_q.i, LowFrac));
           end else begin
-            num_q[row_q][col_q].i <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].i), total_q.i, LowFrac));
-            num_q[row_q][col_q].q <= sat24(sub_rnd(AccW'(ap_q[row_q][col_q].q), total_q.q, LowFrac));
+            num_q[row_q][col_q].i <= sat24(
+                sub_rnd(AccW'(ap_q[row_q][col_q].i), total_q.i, LowFrac)
+            );
+            num_q[row_q][col_q].q <= sat24(
+                sub_rnd(AccW'(ap_q[row_q][col_q].q), total_q.q, LowFrac)
+            );
           end
           if (row_q == last_layer) phase_q <= Seed;
           else row_q <= row_q + 1'b1;
@@ -668,8 +671,12 @@ module ykp_ul_mmse_core
       Scale: begin
         if (product_valid) begin
           for (int a = 0; a < NumAntennas; a++) begin
-            sub_q[row_q][a].i <= sat24(rnd(AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
-            sub_q[row_q][a].q <= sat24(rnd(AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q])));
+            sub_q[row_q][a].i <= sat24(
+                rnd(AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q]))
+            );
+            sub_q[row_q][a].q <= sat24(
+                rnd(AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q]))
+            );
           end
           if (row_q != last_layer) begin
             row_q <= row_q + 1'b1;
