@@ -315,9 +315,9 @@ module ykp_ul_mmse_core
   logic [22:0] seed_value;
 
   always_comb begin
-    seed_bits  = 5'(bits_of(GramW'(mean_count)));
+    seed_bits  = 5'(bits_of(GramW'(rd_q)));
     seed_shift = 5'(22 - bits_of(GramW'(dia_q[col_q])));
-    if (phase_q == MeanSeed) seed_argument = WordW'(mean_count) <<< (22 - int'(seed_bits));
+    if (phase_q == MeanSeed) seed_argument = rd_q <<< (22 - int'(seed_bits));
     else seed_argument = dia_q[col_q] <<< seed_shift;
   end
 
@@ -412,8 +412,8 @@ module ykp_ul_mmse_core
       MeanMul: begin
         issue = !iss_done_q;
         for (int k = 0; k < Lanes; k++) begin
-          lane_a[k].i = WordW'(mean_sum[k] >> 17);
-          lane_a[k].q = WordW'(mean_sum[k][16:0]);
+          lane_a[k].i = WordW'(full_q[k] >>> 17);
+          lane_a[k].q = WordW'(full_q[k][16:0]);
           lane_b[k].i = ry_q;
         end
       end
@@ -504,6 +504,7 @@ module ykp_ul_mmse_core
           iss_col_q <= '0;
         end else if (mean_start) begin
           phase_q <= MeanSeed;
+          rd_q <= WordW'(mean_count);
         end
       end
 
@@ -768,8 +769,10 @@ module ykp_ul_mmse_core
 
       Finish: phase_q <= Idle;
 
+      // the sums wait in full_q for their product, which later takes their place
       MeanWait:
       if (mean_go) begin
+        for (int l = 0; l < MaxLayers; l++) full_q[l] <= AccW'(mean_sum[l]);
         phase_q <= MeanMul;
         iss_done_q <= 1'b0;
       end
