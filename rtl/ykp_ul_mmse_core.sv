@@ -31,7 +31,7 @@ module ykp_ul_mmse_core
   localparam int unsigned WordW = 24;
   localparam int unsigned ProdW = 2 * WordW;
   localparam int unsigned GramW = 36;
-  localparam int unsigned AccW = ProdW + 12;
+  localparam int unsigned AccW = ProdW + 4;
   localparam int unsigned Lanes = 4;
   localparam int unsigned MultLat = 3;
   localparam int unsigned ResultLat = MultLat + 2;
@@ -421,9 +421,10 @@ module ykp_ul_mmse_core
     endcase
   end
 
-  // mean gain sum times the reciprocal, from its upper and lower parts
+  // Mean gain sum times the reciprocal, divided by 2^17 and rounded down. The rounding point of the
+  // mean lies at least 29 bits up, so the 17 bits left out never change it.
   always_comb begin
-    for (int l = 0; l < MaxLayers; l++) full[l] = (result_q[l].i <<< 17) + result_q[l].q;
+    for (int l = 0; l < MaxLayers; l++) full[l] = result_q[l].i + (result_q[l].q >>> 17);
   end
 
   // Exponent of the finished group in three register steps. The rows of V no longer change while
@@ -786,7 +787,7 @@ module ykp_ul_mmse_core
       MeanRound: begin
         for (int l = 0; l < MaxLayers; l++) begin
           logic signed [AccW-1:0] m;
-          m = rnd(full_q[l], 28 + int'(mean_b_q));
+          m = rnd(full_q[l], 11 + int'(mean_b_q));
           mean_q[l] <= m > AccW'(32768) ? GainW'(32768) : GainW'(m);
         end
         phase_q <= Finish;
