@@ -41,6 +41,7 @@ module ykp_ul_mmse_core
   localparam int unsigned RoundW = 6;
   localparam int unsigned HalfW = 18;
   localparam int unsigned ShiftedW = WordW + 18;
+  localparam int unsigned SplitW = 26;
 
   typedef struct packed {
     logic signed [WordW-1:0] q;
@@ -79,6 +80,9 @@ module ykp_ul_mmse_core
     MeanY,
     MeanWait,
     MeanMul,
+    MeanCarry,
+    MeanHigh,
+    MeanShift,
     MeanRound
   } phase_e;
 
@@ -109,6 +113,22 @@ module ykp_ul_mmse_core
     top = value[AccW-1:WordW-1];
     if (top == '0 || top == '1) return WordW'(value);
     return value[AccW-1] ? WordW'(-(1 << (WordW - 1))) : WordW'((1 << (WordW - 1)) - 1);
+  endfunction
+
+  // sat24(rnd(value, shift)) for shift > 0; the limits are found before the rounding bit is
+  // added, so that the increment is only as wide as the result
+  function automatic logic signed [WordW-1:0] rnd_sat24(input logic signed [AccW-1:0] value,
+                                                        input int shift);
+    logic signed [AccW-1:0] half;
+    logic signed [AccW-1:0] shifted;
+    logic [AccW-WordW:0] top;
+    half = value >>> (shift - 1);
+    shifted = half >>> 1;
+    top = shifted[AccW-1:WordW-1];
+    if (top == '0 && !(shifted[WordW-2:0] == '1 && half[0]))
+      return WordW'(shifted) + WordW'(half[0]);
+    if (top == '1) return WordW'(shifted) + WordW'(half[0]);
+    return shifted[AccW-1] ? WordW'(-(1 << (WordW - 1))) : WordW'((1 << (WordW - 1)) - 1);
   endfunction
 
   // pivot limited to [1, 2^22 - 1]
@@ -213,8 +233,10 @@ module ykp_ul_mmse_core
   // and lane sums and running sums another one.
   logic [ResultLat-1:0] tag_valid_q;
   logic [ResultLat-1:0] tag_late_q;
-  logic [MultLat-1:0] tag_conj_q;
-  logic [MultLat:0] tag_accumulate_q;
+  logic [MultLat-2:0] tag_conj_q;
+  logic [MultLat-1:0] tag_accumulate_q;
+  logic [Lanes-1:0] conj_lane_q;
+  logic [Lanes-1:0] accumulate_lane_q;
   logic product_valid;
   logic result_valid;
 
@@ -222,8 +244,12 @@ module ykp_ul_mmse_core
     if (!rst_n || flush) tag_valid_q <= '0;
     else tag_valid_q <= {tag_valid_q[ResultLat-2:0], issue};
     tag_late_q <= {tag_late_q[ResultLat-2:0], lane_late};
-    tag_conj_q <= {tag_conj_q[MultLat-2:0], lane_conj};
-    tag_accumulate_q <= {tag_accumulate_q[MultLat-1:0], lane_accumulate};
+    tag_conj_q <= {tag_conj_q[MultLat-3:0], lane_conj};
+    tag_accumulate_q <= {tag_accumulate_q[MultLat-2:0], lane_accumulate};
+
+    // one copy per lane, to keep the fan-out of these selects low
+    conj_lane_q <= {Lanes{tag_conj_q[MultLat-2]}};
+    accumulate_lane_q <= {Lanes{tag_accumulate_q[MultLat-1]}};
   end
 
   assign product_valid = tag_valid_q[MultLat-1] && !tag_late_q[MultLat-1];
@@ -235,9 +261,9 @@ module ykp_ul_mmse_core
   acc_t total_q;
 
   always_ff @(posedge clk) begin
-    logic conj;
-    conj = tag_conj_q[MultLat-1];
     for (int k = 0; k < Lanes; k++) begin
+      logic conj;
+      conj = conj_lane_q[k];
       part_q[k].i <= AccW'(prod_ii[k]) + (conj ? AccW'(prod_qq[k]) : ~AccW'(prod_qq[k])) +
           AccW'(!conj);
       part_q[k].q <= AccW'(prod_qi[k]) + (conj ? ~AccW'(prod_iq[k]) : AccW'(prod_iq[k])) +
@@ -248,7 +274,7 @@ module ykp_ul_mmse_core
   // running sum per lane and sum over lanes
   always_ff @(posedge clk) begin
     for (int k = 0; k < Lanes; k++) begin
-      if (tag_accumulate_q[MultLat]) begin
+      if (accumulate_lane_q[k]) begin
         result_q[k].i <= result_q[k].i + part_q[k].i;
         result_q[k].q <= result_q[k].q + part_q[k].q;
       end else begin
@@ -285,7 +311,8 @@ module ykp_ul_mmse_core
   logic signed [WordW-1:0] ru_q;
   cword_t sub_q[MaxLayers][NumAntennas];
   logic signed [AccW-1:0] full_q[MaxLayers];
-  logic signed [AccW-1:0] full[MaxLayers];
+  logic [WordW-1:0] mean_low_q[MaxLayers];
+  logic [MaxLayers-1:0] mean_carry_q;
   logic [3:0] z_q;
   logic [GainFracW:0] gain_q[MaxLayers];
   logic [4:0] mean_b_q;
@@ -419,12 +446,6 @@ module ykp_ul_mmse_core
       end
       default: ;
     endcase
-  end
-
-  // Mean gain sum times the reciprocal, divided by 2^17 and rounded down. The rounding point of the
-  // mean lies at least 29 bits up, so the 17 bits left out never change it.
-  always_comb begin
-    for (int l = 0; l < MaxLayers; l++) full[l] = result_q[l].i + (result_q[l].q >>> 17);
   end
 
   // Exponent of the finished group in three register steps. The rows of V no longer change while
@@ -630,11 +651,11 @@ module ykp_ul_mmse_core
       if (product_valid) begin
         for (int k = 0; k < Lanes - 1; k++) begin
           if (int'(col_q) + k + 1 < MaxLayers) begin
-            low_q[col_q+2'(unsigned'(k+1))][col_q].i <= sat24(
-                rnd(AccW'(prod_ii[k]), 27 - int'(shift_q[col_q]))
+            low_q[col_q+2'(unsigned'(k+1))][col_q].i <= rnd_sat24(
+                AccW'(prod_ii[k]), 27 - int'(shift_q[col_q])
             );
-            low_q[col_q+2'(unsigned'(k+1))][col_q].q <= sat24(
-                rnd(AccW'(prod_qi[k]), 27 - int'(shift_q[col_q]))
+            low_q[col_q+2'(unsigned'(k+1))][col_q].q <= rnd_sat24(
+                AccW'(prod_qi[k]), 27 - int'(shift_q[col_q])
             );
           end
         end
@@ -673,11 +694,11 @@ module ykp_ul_mmse_core
       Scale: begin
         if (product_valid) begin
           for (int a = 0; a < NumAntennas; a++) begin
-            sub_q[row_q][a].i <= sat24(
-                rnd(AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q]))
+            sub_q[row_q][a].i <= rnd_sat24(
+                AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q])
             );
-            sub_q[row_q][a].q <= sat24(
-                rnd(AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q]))
+            sub_q[row_q][a].q <= rnd_sat24(
+                AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q])
             );
           end
           if (row_q != last_layer) begin
@@ -778,16 +799,45 @@ module ykp_ul_mmse_core
         iss_done_q <= 1'b0;
       end
 
+      // The sum times the reciprocal is formed divided by 2^17 and rounded down, from the
+      // products of its upper and lower parts. The rounding point of the mean lies at least 29
+      // bits up, so the 17 bits left out never change it. The addition takes two steps.
       MeanMul:
       if (result_valid) begin
-        for (int l = 0; l < MaxLayers; l++) full_q[l] <= full[l];
+        for (int l = 0; l < MaxLayers; l++) begin
+          full_q[l] <= result_q[l].i;
+          mean_low_q[l] <= WordW'(result_q[l].q >>> 17);
+        end
+        phase_q <= MeanCarry;
+      end
+
+      MeanCarry: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          {mean_carry_q[l], full_q[l][SplitW-1:0]} <= (SplitW + 1)'(full_q[l][SplitW-1:0]) +
+              (SplitW + 1)'(mean_low_q[l]);
+        end
+        phase_q <= MeanHigh;
+      end
+
+      MeanHigh: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          full_q[l][AccW-1:SplitW] <= full_q[l][AccW-1:SplitW] + (AccW - SplitW)'(mean_carry_q[l]);
+        end
+        phase_q <= MeanShift;
+      end
+
+      // one bit below the rounding point is kept for MeanRound
+      MeanShift: begin
+        for (int l = 0; l < MaxLayers; l++) full_q[l] <= full_q[l] >>> (10 + int'(mean_b_q));
         phase_q <= MeanRound;
       end
 
       MeanRound: begin
         for (int l = 0; l < MaxLayers; l++) begin
+          logic signed [AccW-1:0] half;
           logic signed [AccW-1:0] m;
-          m = rnd(full_q[l], 11 + int'(mean_b_q));
+          half = full_q[l] >>> 1;
+          m = half + AccW'(full_q[l][0]);
           mean_q[l] <= m > AccW'(32768) ? GainW'(32768) : GainW'(m);
         end
         phase_q <= Finish;

@@ -162,9 +162,13 @@ The unit accepts one group of an L-layer item every 6·L cycles (24 cycles at fo
 Implementation
 ~~~~~~~~~~~~~~
 
-Seven group engines (``ykp_ul_mmse_core``) do the work. An engine takes one group at a time and runs the steps above in order, with four complex multipliers of 24 × 24 bits (three pipeline stages) that serve the four antennas or the terms of a sum in parallel. Independent operations of a step issue in consecutive cycles, and a step that needs a result waits for it. An engine takes 38, 76, 118 and 164 cycles for a group of 1, 2, 3 and 4 layers, which is also the group's latency when nothing waits ahead of it.
+Eight group engines (``ykp_ul_mmse_core``) do the work. An engine takes one group at a time and runs the steps above in order, with four complex multipliers of 24 × 24 bits that serve the four antennas or the terms of a sum in parallel. Independent operations of a step issue in consecutive cycles, and a step that needs a result waits for it.
 
-Groups are handed to the engines in ring order and their weight beats are collected in the same order, so the output keeps the order of ``chan``. After the last group of an item, the next engine in the ring receives the item's mean-gain job. It starts only when the collection reaches it, so that the sums hold every group of the item, and it uses the same reciprocal steps as the factorization. An engine is free again once its result has been collected. ``chan.ready`` is high while the next engine in the ring is free and no mean job is owed.
+The products leave the multipliers three cycles after their issue. The real products of the reciprocal steps, of the entries of L and of the scaled rows C have a zero imaginary operand and are written back in that cycle, so such a step takes four cycles. Complex products are registered in that cycle, and the running sum of each lane over the terms of one substitution row and the sum over the lanes one cycle later. A step that writes back a complex product or a sum (Gram matrix, the later columns of the factorization, substitution rows, gains) therefore takes six cycles. The exponent E and the rounding shift of every layer are formed in three register steps while the gains are computed. The weights are rounded in two cycles: the first shifts each part of V to one bit below its rounding point and limits it to 18 bits, which keeps every saturation, and the second adds that bit and saturates to 16 bits.
+
+An engine takes 39, 82, 129 and 180 cycles for a group of 1, 2, 3 and 4 layers. The accepted chan beat is registered before it reaches its engine and the collection takes one cycle, so a group's latency is two cycles longer when nothing waits ahead of it.
+
+Groups are handed to the engines in ring order and their weight beats are collected in the same order, so the output keeps the order of ``chan``. After the last group of an item, the next engine in the ring receives the item's mean-gain job. It forms the reciprocal of the item's group count at once, with the same reciprocal steps as the factorization, and takes the gain sums only when the collection reaches it, so that they hold every group of the item. The gains of a collected group are added to the sums one cycle after the collection. An engine is free again once its result has been collected. ``chan.ready`` is high while the next engine in the ring is free and no mean job is owed.
 
 The unit testbench (``dv/unit/ul_mmse``, the Makefile's unit rule ``unit_ul_mmse``, seed 1) measured these figures with no gaps at the input and no backpressure at the output:
 
@@ -178,22 +182,22 @@ The unit testbench (``dv/unit/ul_mmse``, the Makefile's unit rule ``unit_ul_mmse
      - latency, largest
    * - 1
      - 5
-     - 31
-     - 171
+     - 34
+     - 182
    * - 2
      - 10
-     - 31
-     - 114
+     - 35
+     - 84
    * - 3
      - 16
-     - 31
-     - 117
+     - 39
+     - 131
    * - 4
-     - 23
-     - 47
-     - 163
+     - 22
+     - 43
+     - 182
 
-The rate is met as a mean. Single groups can wait up to 47 cycles, when the collection waits for a slower group or for a mean job ahead of them, and a group of a short item that follows a 4-layer item can wait for that item's groups (171 cycles at 1 layer).
+The rate is met as a mean. Single groups can wait up to 43 cycles, when the collection waits for a slower group or for a mean job ahead of them, and a group of a short item that follows a 4-layer item can wait for that item's groups (182 cycles at 1 layer).
 
 Abort
 ~~~~~
