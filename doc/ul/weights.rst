@@ -164,7 +164,7 @@ Implementation
 
 Eight group engines (``ykp_ul_mmse_core``) do the work. An engine takes one group at a time and runs the steps above in order, with four complex multipliers of 24 × 24 bits that serve the four antennas or the terms of a sum in parallel. Independent operations of a step issue in consecutive cycles, and a step that needs a result waits for it.
 
-The products leave the multipliers three cycles after their issue. The real products of the reciprocal steps, of the entries of L and of the scaled rows C have a zero imaginary operand and are written back in that cycle, so such a step takes four cycles. Complex products are registered in that cycle, and the running sum of each lane over the terms of one substitution row and the sum over the lanes one cycle later. A step that writes back a complex product or a sum (Gram matrix, the later columns of the factorization, substitution rows, gains) therefore takes six cycles. The exponent E and the rounding shift of every layer are formed in three register steps while the gains are computed. The weights are rounded in two cycles: the first shifts each part of V to one bit below its rounding point and limits it to 18 bits, which keeps every saturation, and the second adds that bit and saturates to 16 bits.
+The products leave the multipliers three cycles after their issue. The real products of the reciprocal steps, of the entries of L and of the scaled rows C have a zero imaginary operand and are written back in that cycle, so such a step takes four cycles. Complex products are registered in that cycle, and the running sum of each lane over the terms of one substitution row and the sum over the lanes are registered one cycle later. A step that writes back a complex product or a sum (Gram matrix, the later columns of the factorization, substitution rows, gains) therefore takes six cycles. The exponent E and the rounding shift of every layer are formed in three register steps while the gains are computed. The weights are rounded in two cycles: the first shifts each part of V to one bit below its rounding point and limits it to 18 bits, which keeps every saturation, and the second adds that bit and saturates to 16 bits.
 
 An engine takes 39, 82, 129 and 180 cycles for a group of 1, 2, 3 and 4 layers. The accepted chan beat is registered before it reaches its engine and the collection takes one cycle, so a group's latency is two cycles longer when nothing waits ahead of it.
 
@@ -186,18 +186,18 @@ The unit testbench (``dv/unit/ul_mmse``, the Makefile's unit rule ``unit_ul_mmse
      - 182
    * - 2
      - 10
-     - 35
+     - 34
      - 84
    * - 3
      - 16
-     - 39
+     - 36
      - 131
    * - 4
      - 22
-     - 43
+     - 40
      - 182
 
-The rate is met as a mean. Single groups can wait up to 43 cycles, when the collection waits for a slower group or for a mean job ahead of them, and a group of a short item that follows a 4-layer item can wait for that item's groups (182 cycles at 1 layer).
+The rate is met as a mean. Single groups can wait up to 40 cycles, when the collection waits for a slower group or for a mean job ahead of them, and a group of a short item that follows a 4-layer item can wait for that item's groups (182 cycles at 1 layer).
 
 Abort
 ~~~~~
@@ -207,7 +207,28 @@ While ``ctl.abort[c]`` is high, the unit drops the queued items of cell c, takes
 Resources
 ~~~~~~~~~
 
-The seven engines hold 112 multipliers of 24 × 24 bits. Each engine keeps its group's state in flops (the chan values, A, A', h', N, L, D, the reciprocals, B, C or V, accumulators and the rounded weights), about 6,800 bits by count of the declared registers. The seed table is a constant table of 64 entries. The unit uses no RAM.
+The eight engines hold 128 multipliers of 24 × 24 bits. Each engine keeps its group's state in flops (the chan values, A, A', h', N, L, D, the reciprocals, B, C or V, the complex products, running sums and lane sums, the exponent steps and the rounded weights). The seed table is a constant table of 64 entries. The unit uses no RAM.
+
+Synthesis of the unit alone at the slow corner (``make synth TOP=ykp_ul_mmse``, two synthesis threads) gives these figures. The clock of 80 MHz is not met yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - cells
+     - 1,076,832
+   * - registers
+     - 83,529
+   * - area
+     - 13.44 mm²
+   * - timing by the tool's layout estimate
+     - missed by 2.38 ns
+   * - worst slack at ideal clocks before repair
+     - −3.50 ns
+
+The latest paths are single carry chains of 49 to 52 bits in one cycle: the complex product of a lane, the running sum and the sum over the lanes. The operand selects in front of the multipliers and the write-backs of L, D, N and the substitution rows follow them at about −2 ns.
 
 Error budget
 ~~~~~~~~~~~~
