@@ -166,8 +166,8 @@ module ykp_ul_mmse
     assign core_mean_go[n] = collect_valid && collect_mean && collect_ptr_q == EngineW'(n) &&
         !job_dropped_q[n];
 
-    // The last group's gains reach the sums two cycles after its collection, and the engine
-    // reads them one cycle after it sees mean_go_q.
+    // The last group's gains are in the sums two cycles after its collection, which is the
+    // earliest cycle in which the engine sees mean_go_q and takes the sums.
     always_ff @(posedge clk) begin
       if (!rst_n) mean_go_q[n] <= 1'b0;
       else mean_go_q[n] <= core_mean_go[n];

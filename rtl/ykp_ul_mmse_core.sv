@@ -667,7 +667,7 @@ module ykp_ul_mmse_core
         iss_row_q <= col_q + 1'b1;
       end
 
-      // rows from 1 down, their terms back to back, summed in the result registers
+      // rows from 1 on, their terms back to back, summed in the result registers
       Forward: begin
         if (result_valid) begin
           if (term_q == row_q - 1'b1) begin
