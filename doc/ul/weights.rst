@@ -49,7 +49,7 @@ Every layer l gets its own exponent e_l, so that the scaled diagonal lies in [2^
 
    h'_al = h_al·2^(11 - e_l)   (exact)
 
-e_l lies in [-11, 6]. A' is held in Q22 (1.0 = 2^22) and h' in Q22 as well, both as 24-bit signed parts. |A'_ij| < 2^22 and |h'_al| < 2^22 hold by construction. A layer whose column is zero with σ = 0 gets e_l = -11 and A'_ll = 0 and is caught by the pivot floor below.
+e_l lies in [-11, 6]. A' is held in Q22 (1.0 = 2^22) and h' in Q22 as well, both as 24-bit signed parts. \|A'_ij\| < 2^22 and \|h'_al\| < 2^22 hold by construction. A layer whose column is zero with σ = 0 gets e_l = -11 and A'_ll = 0 and is caught by the pivot floor below.
 
 The weights found from A' and h' (read as Q22 values) equal row l of the weights of A and h times 2^(11 + e_l). The exponent of the group takes this out again.
 
@@ -96,7 +96,7 @@ The rows of H'^H are solved through L, scaled by D^-1 and solved back through L^
 
    V_ia = sat_24(C_ia - rnd(Σ_(i<k<L) V_ka·conj(L_ki), 16)),   i = L-1 down to 0
 
-B is Q22 and stays below 1, because Σ_a |B_ia|² ≤ D_i in exact arithmetic. C and V are Q(21 - z), a format shared by all rows of the group and chosen from the smallest pivot, so that |C_ia| < 2^21.5 in exact arithmetic and V has about one and a half bits of headroom. The shift 22 + z - c_i is at least 11. V is the weight matrix of the equilibrated problem: W_chan, the weights in units of 1/chan-LSB, has row l equal to V_l·2^(z - 32 - e_l).
+B is Q22 and stays below 1, because Σ_a \|B_ia\|² ≤ D_i in exact arithmetic. C and V are Q(21 - z), a format shared by all rows of the group and chosen from the smallest pivot, so that \|C_ia\| < 2^21.5 in exact arithmetic and V has about one and a half bits of headroom. The shift 22 + z - c_i is at least 11. V is the weight matrix of the equilibrated problem: W_chan, the weights in units of 1/chan-LSB, has row l equal to V_l·2^(z - 32 - e_l).
 
 Gain
 ~~~~
