@@ -86,6 +86,20 @@ module ykp_ul_mmse_core
     MeanRound
   } phase_e;
 
+  // phases that issue, each with a flag of its own so that the operand selects need no decoder
+  typedef struct packed {
+    logic gram;
+    logic column;
+    logic step_t;
+    logic step_y;
+    logic lower;
+    logic forward;
+    logic scale;
+    logic back;
+    logic gain;
+    logic mean;
+  } issue_phase_t;
+
   // rounding to nearest, ties up; the bit below the cut is added instead of a half LSB before the
   // shift, which gives the same value with one carry chain less
   function automatic logic signed [AccW-1:0] rnd(input logic signed [AccW-1:0] value,
@@ -287,6 +301,7 @@ module ykp_ul_mmse_core
 
   // state of the group in work
   phase_e phase_q;
+  issue_phase_t issue_phase_q;
   logic [1:0] row_q;
   logic [1:0] col_q;
   logic [1:0] term_q;
@@ -363,89 +378,88 @@ module ykp_ul_mmse_core
       lane_a[k] = '0;
       lane_b[k] = '0;
     end
-    unique case (phase_q)
-      Gram: begin
-        issue = !iss_done_q;
-        lane_conj = 1'b1;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k].i = WordW'(h_q[k][iss_col_q].i);
-          lane_a[k].q = WordW'(h_q[k][iss_col_q].q);
-          lane_b[k].i = WordW'(h_q[k][iss_row_q].i);
-          lane_b[k].q = WordW'(h_q[k][iss_row_q].q);
+
+    // the issuing phase's flag gates its operands, and the flags are one-hot out of reset
+    if (issue_phase_q.gram) begin
+      issue |= !iss_done_q;
+      lane_conj = 1'b1;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k].i |= WordW'(h_q[k][iss_col_q].i);
+        lane_a[k].q |= WordW'(h_q[k][iss_col_q].q);
+        lane_b[k].i |= WordW'(h_q[k][iss_row_q].i);
+        lane_b[k].q |= WordW'(h_q[k][iss_row_q].q);
+      end
+    end
+    if (issue_phase_q.column) begin
+      issue |= !iss_done_q && col_q != '0;
+      lane_conj = 1'b1;
+      for (int k = 0; k < Lanes; k++) begin
+        if (2'(k) < col_q) begin
+          lane_a[k] |= num_q[iss_row_q][k];
+          lane_b[k] |= low_q[col_q][k];
         end
       end
-      Column: begin
-        issue = !iss_done_q && col_q != '0;
-        lane_conj = 1'b1;
-        for (int k = 0; k < Lanes; k++) begin
-          if (2'(k) < col_q) begin
-            lane_a[k] = num_q[iss_row_q][k];
-            lane_b[k] = low_q[col_q][k];
-          end
-        end
+    end
+    if (issue_phase_q.step_t) begin
+      issue |= !iss_done_q;
+      lane_late = 1'b0;
+      lane_a[0].i |= rd_q;
+      lane_b[0].i |= ry_q;
+    end
+    if (issue_phase_q.step_y) begin
+      issue |= !iss_done_q;
+      lane_late = 1'b0;
+      lane_a[0].i |= ry_q;
+      lane_b[0].i |= ru_q;
+    end
+    if (issue_phase_q.lower) begin
+      issue |= !iss_done_q;
+      lane_late = 1'b0;
+      for (int k = 0; k < Lanes - 1; k++) begin
+        if (int'(col_q) + k + 1 < MaxLayers) lane_a[k] |= num_q[col_q+2'(unsigned'(k+1))][col_q];
+        lane_b[k].i |= rec_q[col_q];
       end
-      NewtonT, MeanT: begin
-        issue = !iss_done_q;
-        lane_late = 1'b0;
-        lane_a[0].i = rd_q;
-        lane_b[0].i = ry_q;
+    end
+    if (issue_phase_q.forward) begin
+      issue |= !iss_done_q && row_q != '0;
+      lane_accumulate |= iss_col_q != '0;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k] |= low_q[row_q][iss_col_q];
+        lane_b[k] |= sub_q[iss_col_q][k];
       end
-      NewtonY, MeanY: begin
-        issue = !iss_done_q;
-        lane_late = 1'b0;
-        lane_a[0].i = ry_q;
-        lane_b[0].i = ru_q;
+    end
+    if (issue_phase_q.scale) begin
+      issue |= !iss_done_q;
+      lane_late = 1'b0;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k] |= sub_q[iss_row_q][k];
+        lane_b[k].i |= rec_q[iss_row_q];
       end
-      Lower: begin
-        issue = !iss_done_q;
-        lane_late = 1'b0;
-        for (int k = 0; k < Lanes - 1; k++) begin
-          if (int'(col_q) + k + 1 < MaxLayers) lane_a[k] = num_q[col_q+2'(unsigned'(k+1))][col_q];
-          lane_b[k].i = rec_q[col_q];
-        end
+    end
+    if (issue_phase_q.back) begin
+      issue |= !iss_done_q && row_q != last_layer;
+      lane_conj = 1'b1;
+      lane_accumulate |= iss_col_q != last_layer;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k] |= sub_q[iss_col_q][k];
+        lane_b[k] |= low_q[iss_col_q][row_q];
       end
-      Forward: begin
-        issue = !iss_done_q && row_q != '0;
-        lane_accumulate = iss_col_q != '0;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = low_q[row_q][iss_col_q];
-          lane_b[k] = sub_q[iss_col_q][k];
-        end
+    end
+    if (issue_phase_q.gain) begin
+      issue |= !iss_done_q;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k] |= sub_q[iss_row_q][k];
+        lane_b[k] |= hp_q[k][iss_row_q];
       end
-      Scale: begin
-        issue = !iss_done_q;
-        lane_late = 1'b0;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k]   = sub_q[iss_row_q][k];
-          lane_b[k].i = rec_q[iss_row_q];
-        end
+    end
+    if (issue_phase_q.mean) begin
+      issue |= !iss_done_q;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k].i |= WordW'(full_q[k] >>> 17);
+        lane_a[k].q |= WordW'(full_q[k][16:0]);
+        lane_b[k].i |= ry_q;
       end
-      Back: begin
-        issue = !iss_done_q && row_q != last_layer;
-        lane_conj = 1'b1;
-        lane_accumulate = iss_col_q != last_layer;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = sub_q[iss_col_q][k];
-          lane_b[k] = low_q[iss_col_q][row_q];
-        end
-      end
-      Gain: begin
-        issue = !iss_done_q;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = sub_q[iss_row_q][k];
-          lane_b[k] = hp_q[k][iss_row_q];
-        end
-      end
-      MeanMul: begin
-        issue = !iss_done_q;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k].i = WordW'(full_q[k] >>> 17);
-          lane_a[k].q = WordW'(full_q[k][16:0]);
-          lane_b[k].i = ry_q;
-        end
-      end
-      default: ;
-    endcase
+    end
   end
 
   // Exponent of the finished group in three register steps. The rows of V no longer change while
@@ -487,6 +501,9 @@ module ykp_ul_mmse_core
   // Phase sequence and write-back of results. Reset and flush take only the control state and
   // override the rest of the block, so that no data register's enable waits for them.
   always_ff @(posedge clk) begin
+    phase_e next_phase;
+    next_phase = phase_q;
+
     // next issue position; a phase or row that is entered starts it again below
     if (issue) begin
       unique case (phase_q)
@@ -518,14 +535,14 @@ module ykp_ul_mmse_core
     unique case (phase_q)
       Idle: begin
         if (start) begin
-          phase_q <= Gram;
+          next_phase = Gram;
           row_q <= '0;
           col_q <= '0;
           iss_done_q <= 1'b0;
           iss_row_q <= '0;
           iss_col_q <= '0;
         end else if (mean_start) begin
-          phase_q <= MeanSeed;
+          next_phase = MeanSeed;
           rd_q <= WordW'(mean_count);
         end
       end
@@ -536,7 +553,7 @@ module ykp_ul_mmse_core
         gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(total_q.q);
         if (col_q == row_q) begin
           col_q <= '0;
-          if (row_q == last_layer) phase_q <= NormExp;
+          if (row_q == last_layer) next_phase = NormExp;
           else row_q <= row_q + 1'b1;
         end else begin
           col_q <= col_q + 1'b1;
@@ -545,7 +562,7 @@ module ykp_ul_mmse_core
 
       NormExp: begin
         for (int l = 0; l < MaxLayers; l++) e_q[l] <= 6'((bits_of(gram_q[l][l].i) - 21) >>> 1);
-        phase_q <= Norm;
+        next_phase = Norm;
       end
 
       // row 0 of the forward substitution is the conjugate of h' and is written here
@@ -573,9 +590,9 @@ module ykp_ul_mmse_core
             end
           end
         end
-        col_q   <= '0;
-        row_q   <= '0;
-        phase_q <= Column;
+        col_q <= '0;
+        row_q <= '0;
+        next_phase = Column;
       end
 
       // pivot and numerators of column col_q; column 0 takes them as they are
@@ -583,7 +600,7 @@ module ykp_ul_mmse_core
         if (col_q == '0) begin
           dia_q[0] <= pivot(AccW'(ap_q[0][0].i));
           for (int i = 1; i < MaxLayers; i++) num_q[i][0] <= ap_q[i][0];
-          phase_q <= Seed;
+          next_phase = Seed;
         end else if (result_valid) begin
           if (row_q == col_q) begin
             dia_q[col_q] <= pivot(sub_rnd(AccW'(ap_q[col_q][col_q].i), total_q.i, LowFrac));
@@ -595,7 +612,7 @@ module ykp_ul_mmse_core
                 sub_rnd(AccW'(ap_q[row_q][col_q].q), total_q.q, LowFrac)
             );
           end
-          if (row_q == last_layer) phase_q <= Seed;
+          if (row_q == last_layer) next_phase = Seed;
           else row_q <= row_q + 1'b1;
         end
       end
@@ -606,19 +623,19 @@ module ykp_ul_mmse_core
         rd_q <= seed_argument;
         ry_q <= WordW'(seed_value);
         newton_q <= 1'b0;
-        phase_q <= (phase_q == MeanSeed) ? MeanT : NewtonT;
+        next_phase = (phase_q == MeanSeed) ? MeanT : NewtonT;
         iss_done_q <= 1'b0;
-        iss_row_q <= '0;
-        iss_col_q <= '0;
+        iss_row_q  <= '0;
+        iss_col_q  <= '0;
       end
 
       NewtonT, MeanT:
       if (product_valid) begin
         ru_q <= WordW'(sub_rnd(AccW'(1 << 23), AccW'(prod_ii[0]), 21));
-        phase_q <= (phase_q == MeanT) ? MeanY : NewtonY;
+        next_phase = (phase_q == MeanT) ? MeanY : NewtonY;
         iss_done_q <= 1'b0;
-        iss_row_q <= '0;
-        iss_col_q <= '0;
+        iss_row_q  <= '0;
+        iss_col_q  <= '0;
       end
 
       NewtonY, MeanY:
@@ -629,20 +646,20 @@ module ykp_ul_mmse_core
         iss_row_q <= '0;
         iss_col_q <= '0;
         if (phase_q == MeanY) begin
-          phase_q <= newton_q ? MeanWait : MeanT;
+          next_phase = newton_q ? MeanWait : MeanT;
         end else if (!newton_q) begin
-          phase_q <= NewtonT;
+          next_phase = NewtonT;
         end else begin
           rec_q[col_q] <= WordW'(rnd(AccW'(prod_ii[0]), 22));
           row_q <= '0;
           term_q <= '0;
           if (col_q != last_layer) begin
-            phase_q <= Lower;
+            next_phase = Lower;
           end else if (last_layer == '0) begin
-            phase_q <= Scale;
+            next_phase = Scale;
           end else begin
-            phase_q <= Forward;
-            row_q   <= 2'd1;
+            next_phase = Forward;
+            row_q <= 2'd1;
           end
         end
       end
@@ -661,10 +678,10 @@ module ykp_ul_mmse_core
         end
         col_q <= col_q + 1'b1;
         row_q <= col_q + 1'b1;
-        phase_q <= Column;
+        next_phase = Column;
         iss_done_q <= 1'b0;
-        iss_col_q <= '0;
-        iss_row_q <= col_q + 1'b1;
+        iss_col_q  <= '0;
+        iss_row_q  <= col_q + 1'b1;
       end
 
       // rows from 1 on, their terms back to back, summed in the result registers
@@ -680,8 +697,8 @@ module ykp_ul_mmse_core
             iss_row_q <= '0;
             iss_col_q <= '0;
             if (row_q == last_layer) begin
-              row_q   <= '0;
-              phase_q <= Scale;
+              row_q <= '0;
+              next_phase = Scale;
             end else begin
               row_q <= row_q + 1'b1;
             end
@@ -704,12 +721,12 @@ module ykp_ul_mmse_core
           if (row_q != last_layer) begin
             row_q <= row_q + 1'b1;
           end else if (last_layer == '0) begin
-            phase_q <= Gain;
+            next_phase = Gain;
             iss_done_q <= 1'b0;
-            iss_row_q <= '0;
-            iss_col_q <= '0;
+            iss_row_q  <= '0;
+            iss_col_q  <= '0;
           end else begin
-            phase_q <= Back;
+            next_phase = Back;
             row_q <= last_layer - 1'b1;
             term_q <= last_layer;
             iss_done_q <= 1'b0;
@@ -732,7 +749,7 @@ module ykp_ul_mmse_core
             iss_row_q <= '0;
             iss_col_q <= '0;
             if (row_q == '0) begin
-              phase_q <= Gain;
+              next_phase = Gain;
             end else begin
               row_q <= row_q - 1'b1;
               iss_col_q <= last_layer;
@@ -758,7 +775,7 @@ module ykp_ul_mmse_core
         end else begin
           gain_q[row_q] <= (GainFracW + 1)'(t[22:0] + 23'(b));
         end
-        if (row_q == last_layer) phase_q <= Expo;
+        if (row_q == last_layer) next_phase = Expo;
         else row_q <= row_q + 1'b1;
       end
 
@@ -772,7 +789,7 @@ module ykp_ul_mmse_core
           end
         end
         exponent_q <= expo_q;
-        phase_q <= Round;
+        next_phase = Round;
       end
 
       Round: begin
@@ -786,16 +803,16 @@ module ykp_ul_mmse_core
             end
           end
         end
-        phase_q <= Finish;
+        next_phase = Finish;
       end
 
-      Finish: phase_q <= Idle;
+      Finish: next_phase = Idle;
 
       // the sums wait in full_q for their product, which later takes their place
       MeanWait:
       if (mean_go) begin
         for (int l = 0; l < MaxLayers; l++) full_q[l] <= AccW'(mean_sum[l]);
-        phase_q <= MeanMul;
+        next_phase = MeanMul;
         iss_done_q <= 1'b0;
       end
 
@@ -808,7 +825,7 @@ module ykp_ul_mmse_core
           full_q[l] <= result_q[l].i;
           mean_low_q[l] <= WordW'(result_q[l].q >>> 17);
         end
-        phase_q <= MeanCarry;
+        next_phase = MeanCarry;
       end
 
       MeanCarry: begin
@@ -816,20 +833,20 @@ module ykp_ul_mmse_core
           {mean_carry_q[l], full_q[l][SplitW-1:0]} <= (SplitW + 1)'(full_q[l][SplitW-1:0]) +
               (SplitW + 1)'(mean_low_q[l]);
         end
-        phase_q <= MeanHigh;
+        next_phase = MeanHigh;
       end
 
       MeanHigh: begin
         for (int l = 0; l < MaxLayers; l++) begin
           full_q[l][AccW-1:SplitW] <= full_q[l][AccW-1:SplitW] + (AccW - SplitW)'(mean_carry_q[l]);
         end
-        phase_q <= MeanShift;
+        next_phase = MeanShift;
       end
 
       // one bit below the rounding point is kept for MeanRound
       MeanShift: begin
         for (int l = 0; l < MaxLayers; l++) full_q[l] <= full_q[l] >>> (10 + int'(mean_b_q));
-        phase_q <= MeanRound;
+        next_phase = MeanRound;
       end
 
       MeanRound: begin
@@ -840,16 +857,28 @@ module ykp_ul_mmse_core
           m = half + AccW'(full_q[l][0]);
           mean_q[l] <= m > AccW'(32768) ? GainW'(32768) : GainW'(m);
         end
-        phase_q <= Finish;
+        next_phase = Finish;
       end
 
-      default: phase_q <= Idle;
+      default: next_phase = Idle;
     endcase
 
     if (!rst_n || flush) begin
-      phase_q <= Idle;
+      next_phase = Idle;
       iss_done_q <= 1'b1;
     end
+
+    phase_q <= next_phase;
+    issue_phase_q.gram <= next_phase == Gram;
+    issue_phase_q.column <= next_phase == Column;
+    issue_phase_q.step_t <= next_phase == NewtonT || next_phase == MeanT;
+    issue_phase_q.step_y <= next_phase == NewtonY || next_phase == MeanY;
+    issue_phase_q.lower <= next_phase == Lower;
+    issue_phase_q.forward <= next_phase == Forward;
+    issue_phase_q.scale <= next_phase == Scale;
+    issue_phase_q.back <= next_phase == Back;
+    issue_phase_q.gain <= next_phase == Gain;
+    issue_phase_q.mean <= next_phase == MeanMul;
   end
 
   // the group's inputs
