@@ -218,17 +218,17 @@ Synthesis of the unit alone at the slow corner (``make synth TOP=ykp_ul_mmse``, 
    * - figure
      - value
    * - cells
-     - 1,076,832
+     - 1,074,259
    * - registers
-     - 83,529
+     - 83,609
    * - area
-     - 13.44 mm²
+     - 13.40 mm²
    * - timing by the tool's layout estimate
-     - missed by 2.38 ns
+     - missed by 0.85 ns
    * - worst slack at ideal clocks before repair
-     - −3.50 ns
+     - −3.19 ns
 
-The latest paths are single carry chains of 49 to 52 bits in one cycle: the complex product of a lane, the running sum and the sum over the lanes. The operand selects in front of the multipliers and the write-backs of L, D, N and the substitution rows follow them at about −2 ns.
+The latest paths are single carry chains of 49 to 52 bits in one cycle: the complex product of a lane, the running sum and the sum over the lanes. Synthesis sizes the engine's paths to meet the clock within the engine alone, and the timing of the whole unit, with its longer wires, adds about 3 ns to them.
 
 Error budget
 ~~~~~~~~~~~~
