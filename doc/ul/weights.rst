@@ -228,7 +228,7 @@ Synthesis of the unit alone at the slow corner (``make synth TOP=ykp_ul_mmse``, 
    * - worst slack at ideal clocks before repair
      - −3.19 ns
 
-The latest paths are single carry chains of 49 to 52 bits in one cycle: the complex product of a lane, the running sum and the sum over the lanes. Synthesis sizes the engine's paths to meet the clock within the engine alone, and the timing of the whole unit, with its longer wires, adds about 3 ns to them.
+The latest paths are single carry chains of 49 to 52 bits in one cycle: the complex product of a lane, the running sum and the sum over the lanes. In the synthesis estimate of the engine by itself every path meets the clock, and the timing of the whole unit, with its longer wires, is about 3 ns later on the same paths.
 
 Error budget
 ~~~~~~~~~~~~
