@@ -1,7 +1,7 @@
 module ykp_ul_mmse
   import ykp_ul_pkg::*;
 #(
-    parameter int unsigned Engines = 7
+    parameter int unsigned Engines = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,8 +69,9 @@ module ykp_ul_mmse
     end
   end
 
-  // jobs of the engines, handed out and collected in ring order; a mean job follows the last
-  // group of an item and starts only when the collection reaches it, so that the sums are complete
+  // Jobs of the engines are handed out and collected in ring order. A mean job follows the last
+  // group of an item and forms the reciprocal of the group count at once, but it takes the gain
+  // sums only when the collection reaches it, so that they are complete.
   logic [Engines-1:0] job_valid_q;
   logic [Engines-1:0] job_mean_q;
   logic [Engines-1:0] job_started_q;
@@ -91,12 +92,19 @@ module ykp_ul_mmse
   logic [Engines-1:0] core_start;
   logic [Engines-1:0] core_flush;
   logic [Engines-1:0] core_mean_start;
+  logic [Engines-1:0] core_mean_go;
   weight_t [Engines-1:0][MaxLayers-1:0][NumAntennas-1:0] core_weight;
   logic signed [Engines-1:0][WeightExpW-1:0] core_exponent;
   logic [Engines-1:0][MaxLayers-1:0][GainFracW:0] core_gain;
   logic [Engines-1:0][MaxLayers-1:0][GainW-1:0] core_mean;
   logic [MaxLayers-1:0][GainSumW-1:0] sum_q;
-  logic [ScW-1:0] count_q;
+  logic pick_valid_q;
+  logic pick_first_q;
+  logic [LayerCountW-1:0] pick_layers_q;
+  logic [MaxLayers-1:0][GainFracW:0] pick_gain_q;
+  logic [Engines-1:0] mean_go_q;
+  logic [ScW-1:0] hand_count_q;
+  logic [ScW-1:0] mean_count_q;
 
   logic chan_drop;
   logic chan_take;
@@ -135,10 +143,35 @@ module ykp_ul_mmse
   assign collect_gain = collect_valid && !job_dropped_q[collect_ptr_q] && collect_mean &&
       collect_ready && (!gain_valid_q || gain.ready);
 
+  // The accepted beat reaches its engine one cycle later, so that no port drives the enables of
+  // the engines' input registers.
+  chan_t [NumAntennas-1:0][MaxLayers-1:0] beat_chan_q;
+  logic [SigmaW-1:0] beat_sigma_q;
+  logic signed [ScaleW-1:0] beat_scale_q;
+  logic [LayerCountW-1:0] beat_layers_q;
+  logic [Engines-1:0] start_q;
+
+  always_ff @(posedge clk) begin
+    beat_chan_q   <= chan.chan;
+    beat_sigma_q  <= chan.sigma;
+    beat_scale_q  <= chan.scale;
+    beat_layers_q <= queue_layers_q[0];
+    if (!rst_n) start_q <= '0;
+    else start_q <= core_start;
+  end
+
   for (genvar n = 0; n < Engines; n++) begin : g_engine
     assign core_start[n] = chan_take && hand_ptr_q == EngineW'(n);
-    assign core_mean_start[n] = collect_valid && collect_mean && collect_ptr_q == EngineW'(n) &&
-        !job_started_q[n] && !job_dropped_q[n];
+    assign core_mean_start[n] = hand_mean && hand_ptr_q == EngineW'(n) && !ctl.abort[mean_cell_q];
+    assign core_mean_go[n] = collect_valid && collect_mean && collect_ptr_q == EngineW'(n) &&
+        !job_dropped_q[n];
+
+    // The last group's gains are in the sums two cycles after its collection, which is the
+    // earliest cycle in which the engine sees mean_go_q and takes the sums.
+    always_ff @(posedge clk) begin
+      if (!rst_n) mean_go_q[n] <= 1'b0;
+      else mean_go_q[n] <= core_mean_go[n];
+    end
     assign core_flush[n] = job_valid_q[n] && job_started_q[n] && ctl.abort[job_cell_q[n]];
 
     ykp_ul_mmse_core #(
@@ -148,19 +181,20 @@ module ykp_ul_mmse
         .clk(clk),
         .rst_n(rst_n),
         .flush(core_flush[n]),
-        .start(core_start[n]),
-        .chan(chan.chan),
-        .sigma(chan.sigma),
-        .scale(chan.scale),
-        .layers(queue_layers_q[0]),
+        .start(start_q[n]),
+        .chan(beat_chan_q),
+        .sigma(beat_sigma_q),
+        .scale(beat_scale_q),
+        .layers(beat_layers_q),
         .idle(core_idle[n]),
         .done(core_done[n]),
         .weight(core_weight[n]),
         .exponent(core_exponent[n]),
         .gain(core_gain[n]),
         .mean_start(core_mean_start[n]),
+        .mean_go(mean_go_q[n]),
         .mean_sum(sum_q),
-        .mean_count(count_q),
+        .mean_count(mean_count_q),
         .mean(core_mean[n])
     );
   end
@@ -187,7 +221,9 @@ module ykp_ul_mmse
         job_last_q[hand_ptr_q] <= chan.last;
         job_layers_q[hand_ptr_q] <= queue_layers_q[0];
         hand_ptr_q <= next_engine(hand_ptr_q);
+        hand_count_q <= chan.first ? ScW'(1) : hand_count_q + 1'b1;
         if (chan.last) begin
+          mean_count_q  <= chan.first ? ScW'(1) : hand_count_q + 1'b1;
           mean_owed_q   <= 1'b1;
           mean_cell_q   <= chan.cell_id;
           mean_layers_q <= queue_layers_q[0];
@@ -195,7 +231,7 @@ module ykp_ul_mmse
       end else if (hand_mean) begin
         job_valid_q[hand_ptr_q] <= 1'b1;
         job_mean_q[hand_ptr_q] <= 1'b1;
-        job_started_q[hand_ptr_q] <= 1'b0;
+        job_started_q[hand_ptr_q] <= !ctl.abort[mean_cell_q];
         job_done_q[hand_ptr_q] <= 1'b0;
         job_dropped_q[hand_ptr_q] <= ctl.abort[mean_cell_q];
         job_cell_q[hand_ptr_q] <= mean_cell_q;
@@ -206,7 +242,6 @@ module ykp_ul_mmse
 
       for (int n = 0; n < Engines; n++) begin
         if (core_done[n]) job_done_q[n] <= 1'b1;
-        if (core_mean_start[n]) job_started_q[n] <= 1'b1;
         if (job_valid_q[n] && ctl.abort[job_cell_q[n]]) job_dropped_q[n] <= 1'b1;
       end
 
@@ -226,9 +261,24 @@ module ykp_ul_mmse
     if (!rst_n) begin
       weight_valid_q <= 1'b0;
       gain_valid_q <= 1'b0;
-      count_q <= '0;
       sum_q <= '0;
+      pick_valid_q <= 1'b0;
     end else begin
+      // gains of a collected group, added to the item's sums in the next cycle
+      pick_valid_q <= collect_group;
+      if (collect_group) begin
+        pick_first_q  <= job_first_q[collect_ptr_q];
+        pick_layers_q <= job_layers_q[collect_ptr_q];
+        pick_gain_q   <= core_gain[collect_ptr_q];
+      end
+      if (pick_valid_q) begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          if (l >= int'(pick_layers_q)) sum_q[l] <= '0;
+          else if (pick_first_q) sum_q[l] <= GainSumW'(pick_gain_q[l]);
+          else sum_q[l] <= sum_q[l] + GainSumW'(pick_gain_q[l]);
+        end
+      end
+
       if (collect_group) begin
         weight_valid_q <= 1'b1;
         weight.weight <= core_weight[collect_ptr_q];
@@ -236,12 +286,6 @@ module ykp_ul_mmse
         weight.first <= job_first_q[collect_ptr_q];
         weight.last <= job_last_q[collect_ptr_q];
         weight.cell_id <= job_cell_q[collect_ptr_q];
-        count_q <= job_first_q[collect_ptr_q] ? ScW'(1) : count_q + 1'b1;
-        for (int l = 0; l < MaxLayers; l++) begin
-          if (l >= int'(job_layers_q[collect_ptr_q])) sum_q[l] <= '0;
-          else if (job_first_q[collect_ptr_q]) sum_q[l] <= GainSumW'(core_gain[collect_ptr_q][l]);
-          else sum_q[l] <= sum_q[l] + GainSumW'(core_gain[collect_ptr_q][l]);
-        end
       end else if (weight.valid && weight.ready) begin
         weight_valid_q <= 1'b0;
       end

@@ -22,6 +22,7 @@ module ykp_ul_mmse_core
 
     // mean of an item's gains
     input  logic                               mean_start,
+    input  logic                               mean_go,
     input  logic [MaxLayers-1:0][GainSumW-1:0] mean_sum,
     input  logic [      ScW-1:0]               mean_count,
     output logic [MaxLayers-1:0][   GainW-1:0] mean
@@ -30,10 +31,17 @@ module ykp_ul_mmse_core
   localparam int unsigned WordW = 24;
   localparam int unsigned ProdW = 2 * WordW;
   localparam int unsigned GramW = 36;
-  localparam int unsigned AccW = ProdW + 12;
+  localparam int unsigned AccW = ProdW + 4;
   localparam int unsigned Lanes = 4;
   localparam int unsigned MultLat = 3;
+  localparam int unsigned ResultLat = MultLat + 2;
   localparam int unsigned LowFrac = 16;
+  localparam int unsigned RhoW = 9;
+  localparam int unsigned BitsW = 5;
+  localparam int unsigned RoundW = 6;
+  localparam int unsigned HalfW = 18;
+  localparam int unsigned ShiftedW = WordW + 18;
+  localparam int unsigned SplitW = 26;
 
   typedef struct packed {
     logic signed [WordW-1:0] q;
@@ -53,10 +61,10 @@ module ykp_ul_mmse_core
   typedef enum logic [4:0] {
     Idle,
     Gram,
+    NormExp,
     Norm,
     Column,
     Seed,
-    SeedLoad,
     NewtonT,
     NewtonY,
     Lower,
@@ -65,26 +73,103 @@ module ykp_ul_mmse_core
     Back,
     Gain,
     Expo,
+    Round,
     Finish,
     MeanSeed,
-    MeanLoad,
     MeanT,
     MeanY,
-    MeanMul
+    MeanWait,
+    MeanMul,
+    MeanCarry,
+    MeanHigh,
+    MeanShift,
+    MeanRound
   } phase_e;
 
+  // phases that issue, each with a flag of its own so that the operand selects need no decoder
+  typedef struct packed {
+    logic gram;
+    logic column;
+    logic step_t;
+    logic step_y;
+    logic lower;
+    logic forward;
+    logic scale;
+    logic back;
+    logic gain;
+    logic mean;
+  } issue_phase_t;
+
+  // rounding to nearest, ties up; the bit below the cut is added instead of a half LSB before the
+  // shift, which gives the same value with one carry chain less
   function automatic logic signed [AccW-1:0] rnd(input logic signed [AccW-1:0] value,
                                                  input int shift);
-    logic signed [AccW-1:0] bias;
+    logic signed [AccW-1:0] half;
+    logic signed [AccW-1:0] shifted;
     if (shift <= 0) return value <<< (-shift);
-    bias = AccW'(1) <<< (shift - 1);
-    return (value + bias) >>> shift;
+    half = value >>> (shift - 1);
+    shifted = half >>> 1;
+    return shifted + AccW'(half[0]);
+  endfunction
+
+  // base - rnd(value, shift) in one adder with a carry in
+  function automatic logic signed [AccW-1:0] sub_rnd(
+      input logic signed [AccW-1:0] base, input logic signed [AccW-1:0] value, input int shift);
+    logic signed [AccW-1:0] half;
+    logic signed [AccW-1:0] shifted;
+    half = value >>> (shift - 1);
+    shifted = half >>> 1;
+    return base + ~shifted + AccW'(!half[0]);
   endfunction
 
   function automatic logic signed [WordW-1:0] sat24(input logic signed [AccW-1:0] value);
-    if (value > AccW'((1 << (WordW - 1)) - 1)) return WordW'((1 << (WordW - 1)) - 1);
-    if (value < -AccW'(1 << (WordW - 1))) return WordW'(-(1 << (WordW - 1)));
+    logic [AccW-WordW:0] top;
+    top = value[AccW-1:WordW-1];
+    if (top == '0 || top == '1) return WordW'(value);
+    return value[AccW-1] ? WordW'(-(1 << (WordW - 1))) : WordW'((1 << (WordW - 1)) - 1);
+  endfunction
+
+  // sat24(rnd(value, shift)) for shift > 0; the limits are found before the rounding bit is
+  // added, so that the increment is only as wide as the result
+  function automatic logic signed [WordW-1:0] rnd_sat24(input logic signed [AccW-1:0] value,
+                                                        input int shift);
+    logic signed [AccW-1:0] half;
+    logic signed [AccW-1:0] shifted;
+    logic [AccW-WordW:0] top;
+    half = value >>> (shift - 1);
+    shifted = half >>> 1;
+    top = shifted[AccW-1:WordW-1];
+    if (top == '0 && !(shifted[WordW-2:0] == '1 && half[0]))
+      return WordW'(shifted) + WordW'(half[0]);
+    if (top == '1) return WordW'(shifted) + WordW'(half[0]);
+    return shifted[AccW-1] ? WordW'(-(1 << (WordW - 1))) : WordW'((1 << (WordW - 1)) - 1);
+  endfunction
+
+  // pivot limited to [1, 2^22 - 1]
+  function automatic logic signed [WordW-1:0] pivot(input logic signed [AccW-1:0] value);
+    if (value[AccW-1] || value == '0) return WordW'(1);
+    if (value[AccW-2:22] != '0) return WordW'((1 << 22) - 1);
     return WordW'(value);
+  endfunction
+
+  // value shifted right by cut - 1 (left where cut < 1), limited to HalfW bits
+  function automatic logic signed [HalfW-1:0] half_cut(input logic signed [WordW-1:0] value,
+                                                       input logic signed [RoundW-1:0] cut);
+    logic signed [ShiftedW-1:0] shifted;
+    logic [ShiftedW-HalfW:0] top;
+    if (cut > 0) shifted = ShiftedW'(value) >>> (cut - 1);
+    else shifted = ShiftedW'(value) <<< (1 - cut);
+    top = shifted[ShiftedW-1:HalfW-1];
+    if (top == '0 || top == '1) return HalfW'(shifted);
+    return shifted[ShiftedW-1] ? HalfW'(-(1 << (HalfW - 1))) : HalfW'((1 << (HalfW - 1)) - 1);
+  endfunction
+
+  // (half + 1) / 2 saturated to 16 bits
+  function automatic logic signed [15:0] round_half(input logic signed [HalfW-1:0] half);
+    logic signed [HalfW:0] sum;
+    sum = ((HalfW + 1)'(half) + (HalfW + 1)'(1)) >>> 1;
+    if (sum[HalfW:15] == '0 || sum[HalfW:15] == '1) return 16'(sum);
+    return sum[HalfW] ? -16'sd32768 : 16'sd32767;
   endfunction
 
   // bits of the magnitude, ones' complement for negative values
@@ -95,10 +180,19 @@ module ykp_ul_mmse_core
     for (int b = 0; b < GramW; b++) if (magnitude[b]) bits_of = b + 1;
   endfunction
 
+  function automatic int bits_of_magnitude(input logic [WordW-1:0] magnitude);
+    bits_of_magnitude = 0;
+    for (int b = 0; b < WordW; b++) if (magnitude[b]) bits_of_magnitude = b + 1;
+  endfunction
+
+  logic [SigmaW-1:0] sigma_q;
+
   // lanes of complex multipliers
   cword_t lane_a[Lanes];
   cword_t lane_b[Lanes];
   logic lane_conj;
+  logic lane_accumulate;
+  logic lane_late;
   logic issue;
   logic signed [ProdW-1:0] prod_ii[Lanes];
   logic signed [ProdW-1:0] prod_qq[Lanes];
@@ -148,34 +242,66 @@ module ykp_ul_mmse_core
     );
   end
 
-  // a result arrives three cycles after its issue
-  logic [MultLat-1:0] tag_valid_q;
-  logic [MultLat-1:0] tag_conj_q;
-  acc_t result[Lanes];
+  // Products are used three cycles after their issue by the real multiplies (reciprocal, pivot
+  // and mean scaling), whose imaginary operand is zero. Complex products take one more cycle,
+  // and lane sums and running sums another one.
+  logic [ResultLat-1:0] tag_valid_q;
+  logic [ResultLat-1:0] tag_late_q;
+  logic [MultLat-2:0] tag_conj_q;
+  logic [MultLat-1:0] tag_accumulate_q;
+  logic [Lanes-1:0] conj_lane_q;
+  logic [Lanes-1:0] accumulate_lane_q;
+  logic product_valid;
   logic result_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) tag_valid_q <= '0;
-    else tag_valid_q <= {tag_valid_q[MultLat-2:0], issue};
-    tag_conj_q <= {tag_conj_q[MultLat-2:0], lane_conj};
+    else tag_valid_q <= {tag_valid_q[ResultLat-2:0], issue};
+    tag_late_q <= {tag_late_q[ResultLat-2:0], lane_late};
+    tag_conj_q <= {tag_conj_q[MultLat-3:0], lane_conj};
+    tag_accumulate_q <= {tag_accumulate_q[MultLat-2:0], lane_accumulate};
+
+    // one copy per lane, to keep the fan-out of these selects low
+    conj_lane_q <= {Lanes{tag_conj_q[MultLat-2]}};
+    accumulate_lane_q <= {Lanes{tag_accumulate_q[MultLat-1]}};
   end
 
-  assign result_valid = tag_valid_q[MultLat-1];
+  assign product_valid = tag_valid_q[MultLat-1] && !tag_late_q[MultLat-1];
+  assign result_valid  = tag_valid_q[ResultLat-1] && tag_late_q[ResultLat-1];
 
-  always_comb begin
+  // complex product per lane; a subtrahend enters inverted with a carry in
+  acc_t part_q  [Lanes];
+  acc_t result_q[Lanes];
+  acc_t total_q;
+
+  always_ff @(posedge clk) begin
     for (int k = 0; k < Lanes; k++) begin
-      if (tag_conj_q[MultLat-1]) begin
-        result[k].i = AccW'(prod_ii[k]) + AccW'(prod_qq[k]);
-        result[k].q = AccW'(prod_qi[k]) - AccW'(prod_iq[k]);
+      logic conj;
+      conj = conj_lane_q[k];
+      part_q[k].i <= AccW'(prod_ii[k]) + (conj ? AccW'(prod_qq[k]) : ~AccW'(prod_qq[k])) +
+          AccW'(!conj);
+      part_q[k].q <= AccW'(prod_qi[k]) + (conj ? ~AccW'(prod_iq[k]) : AccW'(prod_iq[k])) +
+          AccW'(conj);
+    end
+  end
+
+  // running sum per lane and sum over lanes
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < Lanes; k++) begin
+      if (accumulate_lane_q[k]) begin
+        result_q[k].i <= result_q[k].i + part_q[k].i;
+        result_q[k].q <= result_q[k].q + part_q[k].q;
       end else begin
-        result[k].i = AccW'(prod_ii[k]) - AccW'(prod_qq[k]);
-        result[k].q = AccW'(prod_iq[k]) + AccW'(prod_qi[k]);
+        result_q[k] <= part_q[k];
       end
     end
+    total_q.i <= (part_q[0].i + part_q[1].i) + (part_q[2].i + part_q[3].i);
+    total_q.q <= (part_q[0].q + part_q[1].q) + (part_q[2].q + part_q[3].q);
   end
 
   // state of the group in work
   phase_e phase_q;
+  issue_phase_t issue_phase_q;
   logic [1:0] row_q;
   logic [1:0] col_q;
   logic [1:0] term_q;
@@ -185,7 +311,6 @@ module ykp_ul_mmse_core
   logic newton_q;
   logic [LayerCountW-1:0] layers_q;
   logic signed [ScaleW-1:0] scale_q;
-  logic [SigmaW-1:0] sigma_q;
   chan_t h_q[NumAntennas][MaxLayers];
   gram_t gram_q[MaxLayers][MaxLayers];
   logic signed [5:0] e_q[MaxLayers];
@@ -200,7 +325,9 @@ module ykp_ul_mmse_core
   logic signed [WordW-1:0] ry_q;
   logic signed [WordW-1:0] ru_q;
   cword_t sub_q[MaxLayers][NumAntennas];
-  acc_t acc_q[NumAntennas];
+  logic signed [AccW-1:0] full_q[MaxLayers];
+  logic [WordW-1:0] mean_low_q[MaxLayers];
+  logic [MaxLayers-1:0] mean_carry_q;
   logic [3:0] z_q;
   logic [GainFracW:0] gain_q[MaxLayers];
   logic [4:0] mean_b_q;
@@ -209,7 +336,6 @@ module ykp_ul_mmse_core
   logic [GainW-1:0] mean_q[MaxLayers];
 
   logic [1:0] last_layer;
-  logic [1:0] lane_mask_col;
 
   assign last_layer = 2'(layers_q - 1'b1);
   assign idle = phase_q == Idle;
@@ -224,11 +350,21 @@ module ykp_ul_mmse_core
   end
   assign exponent = exponent_q;
 
-  // seed of the reciprocal
+  // normalized argument and seed of the reciprocal
+  logic [4:0] seed_shift;
+  logic [4:0] seed_bits;
+  logic signed [WordW-1:0] seed_argument;
   logic [22:0] seed_value;
 
+  always_comb begin
+    seed_bits  = 5'(bits_of(GramW'(rd_q)));
+    seed_shift = 5'(22 - bits_of(GramW'(dia_q[col_q])));
+    if (phase_q == MeanSeed) seed_argument = rd_q <<< (22 - int'(seed_bits));
+    else seed_argument = dia_q[col_q] <<< seed_shift;
+  end
+
   ykp_ul_mmse_seed u_seed (
-      .index(rd_q[20:15]),
+      .index(seed_argument[20:15]),
       .value(seed_value)
   );
 
@@ -236,487 +372,513 @@ module ykp_ul_mmse_core
   always_comb begin
     issue = 1'b0;
     lane_conj = 1'b0;
+    lane_accumulate = 1'b0;
+    lane_late = 1'b1;
     for (int k = 0; k < Lanes; k++) begin
       lane_a[k] = '0;
       lane_b[k] = '0;
     end
-    unique case (phase_q)
-      Gram: begin
-        issue = !iss_done_q;
-        lane_conj = 1'b1;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k].i = WordW'(h_q[k][iss_col_q].i);
-          lane_a[k].q = WordW'(h_q[k][iss_col_q].q);
-          lane_b[k].i = WordW'(h_q[k][iss_row_q].i);
-          lane_b[k].q = WordW'(h_q[k][iss_row_q].q);
-        end
-      end
-      Column: begin
-        issue = !iss_done_q && col_q != '0;
-        lane_conj = 1'b1;
-        for (int k = 0; k < Lanes; k++) begin
-          if (2'(k) < col_q) begin
-            lane_a[k] = num_q[iss_row_q][k];
-            lane_b[k] = low_q[col_q][k];
-          end
-        end
-      end
-      NewtonT, MeanT: begin
-        issue = !iss_done_q;
-        lane_a[0].i = rd_q;
-        lane_b[0].i = ry_q;
-      end
-      NewtonY, MeanY: begin
-        issue = !iss_done_q;
-        lane_a[0].i = ry_q;
-        lane_b[0].i = ru_q;
-      end
-      Lower: begin
-        issue = !iss_done_q;
-        for (int k = 0; k < Lanes - 1; k++) begin
-          if (int'(col_q) + k + 1 < MaxLayers) lane_a[k] = num_q[2'(int'(col_q)+k+1)][col_q];
-          lane_b[k].i = rec_q[col_q];
-        end
-      end
-      Forward: begin
-        issue = !iss_done_q && row_q != '0;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = low_q[row_q][iss_col_q];
-          lane_b[k] = sub_q[iss_col_q][k];
-        end
-      end
-      Scale: begin
-        issue = !iss_done_q;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k]   = sub_q[iss_row_q][k];
-          lane_b[k].i = rec_q[iss_row_q];
-        end
-      end
-      Back: begin
-        issue = !iss_done_q && row_q != last_layer;
-        lane_conj = 1'b1;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = sub_q[iss_col_q][k];
-          lane_b[k] = low_q[iss_col_q][row_q];
-        end
-      end
-      Gain: begin
-        issue = !iss_done_q;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k] = sub_q[iss_row_q][k];
-          lane_b[k] = hp_q[k][iss_row_q];
-        end
-      end
-      MeanMul: begin
-        issue = !iss_done_q;
-        for (int k = 0; k < Lanes; k++) begin
-          lane_a[k].i = WordW'(mean_sum[k] >> 17);
-          lane_a[k].q = WordW'(mean_sum[k][16:0]);
-          lane_b[k].i = ry_q;
-        end
-      end
-      default: ;
-    endcase
-  end
 
-  // sums over lanes
-  acc_t lane_sum;
-
-  assign lane_mask_col = (phase_q == Column) ? col_q : 2'd0;
-
-  always_comb begin
-    lane_sum = '0;
-    for (int k = 0; k < Lanes; k++) begin
-      if (phase_q != Column || 2'(k) < lane_mask_col) begin
-        lane_sum.i = lane_sum.i + result[k].i;
-        lane_sum.q = lane_sum.q + result[k].q;
+    // the issuing phase's flag gates its operands, and the flags are one-hot out of reset
+    if (issue_phase_q.gram) begin
+      issue |= !iss_done_q;
+      lane_conj = 1'b1;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k].i |= WordW'(h_q[k][iss_col_q].i);
+        lane_a[k].q |= WordW'(h_q[k][iss_col_q].q);
+        lane_b[k].i |= WordW'(h_q[k][iss_row_q].i);
+        lane_b[k].q |= WordW'(h_q[k][iss_row_q].q);
+      end
+    end
+    if (issue_phase_q.column) begin
+      issue |= !iss_done_q && col_q != '0;
+      lane_conj = 1'b1;
+      for (int k = 0; k < Lanes; k++) begin
+        if (2'(k) < col_q) begin
+          lane_a[k] |= num_q[iss_row_q][k];
+          lane_b[k] |= low_q[col_q][k];
+        end
+      end
+    end
+    if (issue_phase_q.step_t) begin
+      issue |= !iss_done_q;
+      lane_late = 1'b0;
+      lane_a[0].i |= rd_q;
+      lane_b[0].i |= ry_q;
+    end
+    if (issue_phase_q.step_y) begin
+      issue |= !iss_done_q;
+      lane_late = 1'b0;
+      lane_a[0].i |= ry_q;
+      lane_b[0].i |= ru_q;
+    end
+    if (issue_phase_q.lower) begin
+      issue |= !iss_done_q;
+      lane_late = 1'b0;
+      for (int k = 0; k < Lanes - 1; k++) begin
+        if (int'(col_q) + k + 1 < MaxLayers) lane_a[k] |= num_q[col_q+2'(unsigned'(k+1))][col_q];
+        lane_b[k].i |= rec_q[col_q];
+      end
+    end
+    if (issue_phase_q.forward) begin
+      issue |= !iss_done_q && row_q != '0;
+      lane_accumulate |= iss_col_q != '0;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k] |= low_q[row_q][iss_col_q];
+        lane_b[k] |= sub_q[iss_col_q][k];
+      end
+    end
+    if (issue_phase_q.scale) begin
+      issue |= !iss_done_q;
+      lane_late = 1'b0;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k] |= sub_q[iss_row_q][k];
+        lane_b[k].i |= rec_q[iss_row_q];
+      end
+    end
+    if (issue_phase_q.back) begin
+      issue |= !iss_done_q && row_q != last_layer;
+      lane_conj = 1'b1;
+      lane_accumulate |= iss_col_q != last_layer;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k] |= sub_q[iss_col_q][k];
+        lane_b[k] |= low_q[iss_col_q][row_q];
+      end
+    end
+    if (issue_phase_q.gain) begin
+      issue |= !iss_done_q;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k] |= sub_q[iss_row_q][k];
+        lane_b[k] |= hp_q[k][iss_row_q];
+      end
+    end
+    if (issue_phase_q.mean) begin
+      issue |= !iss_done_q;
+      for (int k = 0; k < Lanes; k++) begin
+        lane_a[k].i |= WordW'(full_q[k] >>> 17);
+        lane_a[k].q |= WordW'(full_q[k][16:0]);
+        lane_b[k].i |= ry_q;
       end
     end
   end
 
-  // exponent and rounded weights of the finished group
-  logic signed [WeightExpW-1:0] expo_value;
-  weight_t expo_weight[MaxLayers][NumAntennas];
+  // Exponent of the finished group in three register steps. The rows of V no longer change while
+  // the gains are formed, which takes more than three cycles, so the steps run every cycle.
+  logic [BitsW-1:0] row_bits_q[MaxLayers];
+  logic signed [RhoW-1:0] rho_q[MaxLayers];
+  logic signed [WeightExpW-1:0] expo_q;
+  logic signed [RoundW-1:0] cut_q[MaxLayers];
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     int top;
-    int rho[MaxLayers];
-    int m;
-    int n;
-    int clamped;
+    for (int l = 0; l < MaxLayers; l++) begin
+      logic [WordW-1:0] magnitude;
+      magnitude = '0;
+      for (int a = 0; a < NumAntennas; a++) begin
+        magnitude |= sub_q[l][a].i[WordW-1] ? ~sub_q[l][a].i : sub_q[l][a].i;
+        magnitude |= sub_q[l][a].q[WordW-1] ? ~sub_q[l][a].q : sub_q[l][a].q;
+      end
+      row_bits_q[l] <= BitsW'(bits_of_magnitude(magnitude));
+      rho_q[l] <= RhoW'(int'(z_q) - 32 - int'(e_q[l]) - int'(scale_q));
+    end
+
     top = -1000;
     for (int l = 0; l < MaxLayers; l++) begin
-      rho[l] = int'(z_q) - 32 - int'(e_q[l]) - int'(scale_q);
-      m = 0;
-      for (int a = 0; a < NumAntennas; a++) begin
-        if (bits_of(GramW'(sub_q[l][a].i)) > m) m = bits_of(GramW'(sub_q[l][a].i));
-        if (bits_of(GramW'(sub_q[l][a].q)) > m) m = bits_of(GramW'(sub_q[l][a].q));
-      end
-      if (l < int'(layers_q) && m + rho[l] - 15 > top) top = m + rho[l] - 15;
+      if (l < int'(layers_q) && int'(row_bits_q[l]) + int'(rho_q[l]) - 15 > top)
+        top = int'(row_bits_q[l]) + int'(rho_q[l]) - 15;
     end
-    clamped = top < -32 ? -32 : (top > 31 ? 31 : top);
-    expo_value = WeightExpW'(clamped);
+    expo_q <= WeightExpW'(top < -32 ? -32 : (top > 31 ? 31 : top));
+
     for (int l = 0; l < MaxLayers; l++) begin
-      n = clamped - rho[l];
+      int n;
+      n = int'(expo_q) - int'(rho_q[l]);
       if (n < -16) n = -16;
       if (n > 25) n = 25;
-      for (int a = 0; a < NumAntennas; a++) begin
-        logic signed [AccW-1:0] wi;
-        logic signed [AccW-1:0] wq;
-        wi = rnd(AccW'(sub_q[l][a].i), n);
-        wq = rnd(AccW'(sub_q[l][a].q), n);
-        if (l >= int'(layers_q)) begin
-          expo_weight[l][a] = '0;
-        end else begin
-          expo_weight[l][a].i = wi > AccW'(32767) ? 16'sd32767 :
-              (wi < -AccW'(32768) ? -16'sd32768 : 16'(wi));
-          expo_weight[l][a].q = wq > AccW'(32767) ? 16'sd32767 :
-              (wq < -AccW'(32768) ? -16'sd32768 : 16'(wq));
-        end
-      end
+      cut_q[l] <= RoundW'(n);
     end
   end
 
-  // phase sequence and write-back of results
+  // Phase sequence and write-back of results. Reset and flush take only the control state and
+  // override the rest of the block, so that no data register's enable waits for them.
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      phase_q <= Idle;
-      iss_done_q <= 1'b1;
-    end else begin
-      // next issue position; a phase or row that is entered starts it again below
-      if (issue) begin
-        unique case (phase_q)
-          Gram: begin
-            if (iss_col_q == iss_row_q) begin
-              iss_col_q <= '0;
-              iss_row_q <= iss_row_q + 1'b1;
-              if (iss_row_q == last_layer) iss_done_q <= 1'b1;
-            end else begin
-              iss_col_q <= iss_col_q + 1'b1;
-            end
-          end
-          Column, Scale, Gain: begin
+    phase_e next_phase;
+    next_phase = phase_q;
+
+    // next issue position; a phase or row that is entered starts it again below
+    if (issue) begin
+      unique case (phase_q)
+        Gram: begin
+          if (iss_col_q == iss_row_q) begin
+            iss_col_q <= '0;
             iss_row_q <= iss_row_q + 1'b1;
             if (iss_row_q == last_layer) iss_done_q <= 1'b1;
-          end
-          Forward: begin
+          end else begin
             iss_col_q <= iss_col_q + 1'b1;
-            if (iss_col_q == row_q - 1'b1) iss_done_q <= 1'b1;
           end
-          Back: begin
-            iss_col_q <= iss_col_q - 1'b1;
-            if (iss_col_q == row_q + 1'b1) iss_done_q <= 1'b1;
-          end
-          default: iss_done_q <= 1'b1;
-        endcase
+        end
+        Column, Scale, Gain: begin
+          iss_row_q <= iss_row_q + 1'b1;
+          if (iss_row_q == last_layer) iss_done_q <= 1'b1;
+        end
+        Forward: begin
+          iss_col_q <= iss_col_q + 1'b1;
+          if (iss_col_q == row_q - 1'b1) iss_done_q <= 1'b1;
+        end
+        Back: begin
+          iss_col_q <= iss_col_q - 1'b1;
+          if (iss_col_q == row_q + 1'b1) iss_done_q <= 1'b1;
+        end
+        default: iss_done_q <= 1'b1;
+      endcase
+    end
+
+    unique case (phase_q)
+      Idle: begin
+        if (start) begin
+          next_phase = Gram;
+          row_q <= '0;
+          col_q <= '0;
+          iss_done_q <= 1'b0;
+          iss_row_q <= '0;
+          iss_col_q <= '0;
+        end else if (mean_start) begin
+          next_phase = MeanSeed;
+          rd_q <= WordW'(mean_count);
+        end
       end
 
-      unique case (phase_q)
-        Idle: begin
-          if (start) begin
-            phase_q <= Gram;
-            row_q <= '0;
-            col_q <= '0;
+      Gram:
+      if (result_valid) begin
+        gram_q[row_q][col_q].i <= GramW'(total_q.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
+        gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(total_q.q);
+        if (col_q == row_q) begin
+          col_q <= '0;
+          if (row_q == last_layer) next_phase = NormExp;
+          else row_q <= row_q + 1'b1;
+        end else begin
+          col_q <= col_q + 1'b1;
+        end
+      end
+
+      NormExp: begin
+        for (int l = 0; l < MaxLayers; l++) e_q[l] <= 6'((bits_of(gram_q[l][l].i) - 21) >>> 1);
+        next_phase = Norm;
+      end
+
+      // row 0 of the forward substitution is the conjugate of h' and is written here
+      Norm: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          for (int a = 0; a < NumAntennas; a++) begin
+            hp_q[a][l].i <= WordW'(h_q[a][l].i) <<< (11 - e_q[l]);
+            hp_q[a][l].q <= WordW'(h_q[a][l].q) <<< (11 - e_q[l]);
+          end
+        end
+        for (int a = 0; a < NumAntennas; a++) begin
+          sub_q[0][a].i <= WordW'(h_q[a][0].i) <<< (11 - e_q[0]);
+          sub_q[0][a].q <= -(WordW'(h_q[a][0].q) <<< (11 - e_q[0]));
+        end
+        for (int i = 0; i < MaxLayers; i++) begin
+          for (int j = 0; j <= i; j++) begin
+            int s;
+            s = int'(e_q[i]) + int'(e_q[j]);
+            if (s >= 0) begin
+              ap_q[i][j].i <= WordW'(gram_q[i][j].i >>> s);
+              ap_q[i][j].q <= WordW'(gram_q[i][j].q >>> s);
+            end else begin
+              ap_q[i][j].i <= WordW'(gram_q[i][j].i <<< (-s));
+              ap_q[i][j].q <= WordW'(gram_q[i][j].q <<< (-s));
+            end
+          end
+        end
+        col_q <= '0;
+        row_q <= '0;
+        next_phase = Column;
+      end
+
+      // pivot and numerators of column col_q; column 0 takes them as they are
+      Column: begin
+        if (col_q == '0) begin
+          dia_q[0] <= pivot(AccW'(ap_q[0][0].i));
+          for (int i = 1; i < MaxLayers; i++) num_q[i][0] <= ap_q[i][0];
+          next_phase = Seed;
+        end else if (result_valid) begin
+          if (row_q == col_q) begin
+            dia_q[col_q] <= pivot(sub_rnd(AccW'(ap_q[col_q][col_q].i), total_q.i, LowFrac));
+          end else begin
+            num_q[row_q][col_q].i <= sat24(
+                sub_rnd(AccW'(ap_q[row_q][col_q].i), total_q.i, LowFrac)
+            );
+            num_q[row_q][col_q].q <= sat24(
+                sub_rnd(AccW'(ap_q[row_q][col_q].q), total_q.q, LowFrac)
+            );
+          end
+          if (row_q == last_layer) next_phase = Seed;
+          else row_q <= row_q + 1'b1;
+        end
+      end
+
+      Seed, MeanSeed: begin
+        if (phase_q == MeanSeed) mean_b_q <= seed_bits;
+        else shift_q[col_q] <= seed_shift;
+        rd_q <= seed_argument;
+        ry_q <= WordW'(seed_value);
+        newton_q <= 1'b0;
+        next_phase = (phase_q == MeanSeed) ? MeanT : NewtonT;
+        iss_done_q <= 1'b0;
+        iss_row_q  <= '0;
+        iss_col_q  <= '0;
+      end
+
+      NewtonT, MeanT:
+      if (product_valid) begin
+        ru_q <= WordW'(sub_rnd(AccW'(1 << 23), AccW'(prod_ii[0]), 21));
+        next_phase = (phase_q == MeanT) ? MeanY : NewtonY;
+        iss_done_q <= 1'b0;
+        iss_row_q  <= '0;
+        iss_col_q  <= '0;
+      end
+
+      NewtonY, MeanY:
+      if (product_valid) begin
+        ry_q <= WordW'(rnd(AccW'(prod_ii[0]), 22));
+        newton_q <= !newton_q;
+        iss_done_q <= 1'b0;
+        iss_row_q <= '0;
+        iss_col_q <= '0;
+        if (phase_q == MeanY) begin
+          next_phase = newton_q ? MeanWait : MeanT;
+        end else if (!newton_q) begin
+          next_phase = NewtonT;
+        end else begin
+          rec_q[col_q] <= WordW'(rnd(AccW'(prod_ii[0]), 22));
+          row_q <= '0;
+          term_q <= '0;
+          if (col_q != last_layer) begin
+            next_phase = Lower;
+          end else if (last_layer == '0) begin
+            next_phase = Scale;
+          end else begin
+            next_phase = Forward;
+            row_q <= 2'd1;
+          end
+        end
+      end
+
+      Lower:
+      if (product_valid) begin
+        for (int k = 0; k < Lanes - 1; k++) begin
+          if (int'(col_q) + k + 1 < MaxLayers) begin
+            low_q[col_q+2'(unsigned'(k+1))][col_q].i <= rnd_sat24(
+                AccW'(prod_ii[k]), 27 - int'(shift_q[col_q])
+            );
+            low_q[col_q+2'(unsigned'(k+1))][col_q].q <= rnd_sat24(
+                AccW'(prod_qi[k]), 27 - int'(shift_q[col_q])
+            );
+          end
+        end
+        col_q <= col_q + 1'b1;
+        row_q <= col_q + 1'b1;
+        next_phase = Column;
+        iss_done_q <= 1'b0;
+        iss_col_q  <= '0;
+        iss_row_q  <= col_q + 1'b1;
+      end
+
+      // rows from 1 on, their terms back to back, summed in the result registers
+      Forward: begin
+        if (result_valid) begin
+          if (term_q == row_q - 1'b1) begin
+            for (int a = 0; a < NumAntennas; a++) begin
+              sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(hp_q[a][row_q].i), result_q[a].i, LowFrac));
+              sub_q[row_q][a].q <= sat24(sub_rnd(-AccW'(hp_q[a][row_q].q), result_q[a].q, LowFrac));
+            end
+            term_q <= '0;
             iss_done_q <= 1'b0;
             iss_row_q <= '0;
             iss_col_q <= '0;
-          end else if (mean_start) begin
-            phase_q <= MeanSeed;
-          end
-        end
-
-        Gram:
-        if (result_valid) begin
-          gram_q[row_q][col_q].i <= GramW'(lane_sum.i) + ((row_q == col_q) ? GramW'(sigma_q) : '0);
-          gram_q[row_q][col_q].q <= (row_q == col_q) ? '0 : GramW'(lane_sum.q);
-          if (col_q == row_q) begin
-            col_q <= '0;
-            if (row_q == last_layer) phase_q <= Norm;
-            else row_q <= row_q + 1'b1;
-          end else begin
-            col_q <= col_q + 1'b1;
-          end
-        end
-
-        Norm: begin
-          for (int l = 0; l < MaxLayers; l++) begin
-            logic signed [5:0] el;
-            el = 6'((bits_of(gram_q[l][l].i) - 21) >>> 1);
-            e_q[l] <= el;
-            for (int a = 0; a < NumAntennas; a++) begin
-              hp_q[a][l].i <= WordW'(h_q[a][l].i) <<< (11 - el);
-              hp_q[a][l].q <= WordW'(h_q[a][l].q) <<< (11 - el);
-            end
-          end
-          for (int i = 0; i < MaxLayers; i++) begin
-            for (int j = 0; j <= i; j++) begin
-              int s;
-              s = ((bits_of(gram_q[i][i].i) - 21) >>> 1) + ((bits_of(gram_q[j][j].i) - 21) >>> 1);
-              if (s >= 0) begin
-                ap_q[i][j].i <= WordW'(gram_q[i][j].i >>> s);
-                ap_q[i][j].q <= WordW'(gram_q[i][j].q >>> s);
-              end else begin
-                ap_q[i][j].i <= WordW'(gram_q[i][j].i <<< (-s));
-                ap_q[i][j].q <= WordW'(gram_q[i][j].q <<< (-s));
-              end
-            end
-          end
-          col_q   <= '0;
-          row_q   <= '0;
-          phase_q <= Column;
-        end
-
-        // pivot and numerators of column col_q; column 0 takes them as they are
-        Column: begin
-          if (col_q == '0) begin
-            logic signed [AccW-1:0] d;
-            d = AccW'(ap_q[0][0].i);
-            dia_q[0] <= d < 1 ? WordW'(1) : (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
-            for (int i = 1; i < MaxLayers; i++) num_q[i][0] <= ap_q[i][0];
-            phase_q <= Seed;
-          end else if (result_valid) begin
-            if (row_q == col_q) begin
-              logic signed [AccW-1:0] d;
-              d = AccW'(ap_q[col_q][col_q].i) - rnd(lane_sum.i, LowFrac);
-              dia_q[col_q] <= d < 1 ? WordW'(1) :
-                  (d > AccW'((1 << 22) - 1) ? WordW'((1 << 22) - 1) : WordW'(d));
-            end else begin
-              num_q[row_q][col_q].i <= sat24(
-                  AccW'(ap_q[row_q][col_q].i) - rnd(lane_sum.i, LowFrac)
-              );
-              num_q[row_q][col_q].q <= sat24(
-                  AccW'(ap_q[row_q][col_q].q) - rnd(lane_sum.q, LowFrac)
-              );
-            end
-            if (row_q == last_layer) phase_q <= Seed;
-            else row_q <= row_q + 1'b1;
-          end
-        end
-
-        Seed: begin
-          logic [4:0] c;
-          c = 5'(22 - bits_of(GramW'(dia_q[col_q])));
-          shift_q[col_q] <= c;
-          rd_q <= dia_q[col_q] <<< c;
-          newton_q <= 1'b0;
-          phase_q <= SeedLoad;
-        end
-
-        SeedLoad, MeanLoad: begin
-          ry_q <= WordW'(seed_value);
-          phase_q <= (phase_q == MeanLoad) ? MeanT : NewtonT;
-          iss_done_q <= 1'b0;
-          iss_row_q <= '0;
-          iss_col_q <= '0;
-        end
-
-        NewtonT, MeanT:
-        if (result_valid) begin
-          ru_q <= WordW'(AccW'(1 << 23) - rnd(result[0].i, 21));
-          phase_q <= (phase_q == MeanT) ? MeanY : NewtonY;
-          iss_done_q <= 1'b0;
-          iss_row_q <= '0;
-          iss_col_q <= '0;
-        end
-
-        NewtonY, MeanY:
-        if (result_valid) begin
-          ry_q <= WordW'(rnd(result[0].i, 22));
-          newton_q <= !newton_q;
-          iss_done_q <= 1'b0;
-          iss_row_q <= '0;
-          iss_col_q <= '0;
-          if (phase_q == MeanY) begin
-            phase_q <= newton_q ? MeanMul : MeanT;
-          end else if (!newton_q) begin
-            phase_q <= NewtonT;
-          end else begin
-            rec_q[col_q] <= WordW'(rnd(result[0].i, 22));
-            row_q <= '0;
-            term_q <= '0;
-            if (col_q == last_layer) begin
-              phase_q <= Forward;
-              iss_done_q <= 1'b1;
-            end else begin
-              phase_q <= Lower;
-            end
-          end
-        end
-
-        Lower:
-        if (result_valid) begin
-          for (int k = 0; k < Lanes - 1; k++) begin
-            if (int'(col_q) + k + 1 < MaxLayers) begin
-              low_q[2'(int'(col_q)+k+1)][col_q].i <= sat24(
-                  rnd(result[k].i, 27 - int'(shift_q[col_q]))
-              );
-              low_q[2'(int'(col_q)+k+1)][col_q].q <= sat24(
-                  rnd(result[k].q, 27 - int'(shift_q[col_q]))
-              );
-            end
-          end
-          col_q <= col_q + 1'b1;
-          row_q <= col_q + 1'b1;
-          phase_q <= Column;
-          iss_done_q <= 1'b0;
-          iss_row_q <= '0;
-          iss_col_q <= '0;
-          iss_row_q <= col_q + 1'b1;
-        end
-
-        // row 0 is the conjugate of h'; every later row takes its terms back to back
-        Forward: begin
-          if (row_q == '0) begin
-            for (int a = 0; a < NumAntennas; a++) begin
-              sub_q[0][a].i <= hp_q[a][0].i;
-              sub_q[0][a].q <= -hp_q[a][0].q;
-              acc_q[a] <= '0;
-            end
-            iss_done_q <= 1'b0;
-            iss_row_q  <= '0;
-            iss_col_q  <= '0;
-            if (last_layer == '0) begin
-              phase_q <= Scale;
-            end else begin
-              row_q  <= 2'd1;
-              term_q <= '0;
-            end
-          end else if (result_valid) begin
-            if (term_q == row_q - 1'b1) begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                logic signed [AccW-1:0] sum_i;
-                logic signed [AccW-1:0] sum_q;
-                sum_i = acc_q[a].i + result[a].i;
-                sum_q = acc_q[a].q + result[a].q;
-                sub_q[row_q][a].i <= sat24(AccW'(hp_q[a][row_q].i) - rnd(sum_i, LowFrac));
-                sub_q[row_q][a].q <= sat24(-AccW'(hp_q[a][row_q].q) - rnd(sum_q, LowFrac));
-                acc_q[a] <= '0;
-              end
-              term_q <= '0;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= '0;
-              if (row_q == last_layer) begin
-                row_q   <= '0;
-                phase_q <= Scale;
-              end else begin
-                row_q <= row_q + 1'b1;
-              end
-            end else begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                acc_q[a].i <= acc_q[a].i + result[a].i;
-                acc_q[a].q <= acc_q[a].q + result[a].q;
-              end
-              term_q <= term_q + 1'b1;
-            end
-          end
-        end
-
-        Scale: begin
-          if (result_valid) begin
-            for (int a = 0; a < NumAntennas; a++) begin
-              sub_q[row_q][a].i <= sat24(rnd(result[a].i, 22 + int'(z_q) - int'(shift_q[row_q])));
-              sub_q[row_q][a].q <= sat24(rnd(result[a].q, 22 + int'(z_q) - int'(shift_q[row_q])));
-            end
             if (row_q == last_layer) begin
-              term_q  <= last_layer;
-              phase_q <= Back;
+              row_q <= '0;
+              next_phase = Scale;
             end else begin
               row_q <= row_q + 1'b1;
             end
+          end else begin
+            term_q <= term_q + 1'b1;
           end
         end
+      end
 
-        // rows from the last up, terms from the last row down to the row below
-        Back: begin
-          if (row_q == last_layer) begin
+      Scale: begin
+        if (product_valid) begin
+          for (int a = 0; a < NumAntennas; a++) begin
+            sub_q[row_q][a].i <= rnd_sat24(
+                AccW'(prod_ii[a]), 22 + int'(z_q) - int'(shift_q[row_q])
+            );
+            sub_q[row_q][a].q <= rnd_sat24(
+                AccW'(prod_qi[a]), 22 + int'(z_q) - int'(shift_q[row_q])
+            );
+          end
+          if (row_q != last_layer) begin
+            row_q <= row_q + 1'b1;
+          end else if (last_layer == '0) begin
+            next_phase = Gain;
+            iss_done_q <= 1'b0;
+            iss_row_q  <= '0;
+            iss_col_q  <= '0;
+          end else begin
+            next_phase = Back;
+            row_q <= last_layer - 1'b1;
+            term_q <= last_layer;
+            iss_done_q <= 1'b0;
+            iss_row_q <= '0;
+            iss_col_q <= last_layer;
+          end
+        end
+      end
+
+      // rows from the last up, terms from the last row down to the row below
+      Back: begin
+        if (result_valid) begin
+          if (term_q == row_q + 1'b1) begin
+            for (int a = 0; a < NumAntennas; a++) begin
+              sub_q[row_q][a].i <= sat24(sub_rnd(AccW'(sub_q[row_q][a].i), result_q[a].i, LowFrac));
+              sub_q[row_q][a].q <= sat24(sub_rnd(AccW'(sub_q[row_q][a].q), result_q[a].q, LowFrac));
+            end
+            term_q <= last_layer;
+            iss_done_q <= 1'b0;
+            iss_row_q <= '0;
+            iss_col_q <= '0;
             if (row_q == '0) begin
-              phase_q <= Gain;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= '0;
+              next_phase = Gain;
             end else begin
               row_q <= row_q - 1'b1;
-              term_q <= last_layer;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= '0;
               iss_col_q <= last_layer;
             end
-          end else if (result_valid) begin
-            if (term_q == row_q + 1'b1) begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                logic signed [AccW-1:0] sum_i;
-                logic signed [AccW-1:0] sum_q;
-                sum_i = acc_q[a].i + result[a].i;
-                sum_q = acc_q[a].q + result[a].q;
-                sub_q[row_q][a].i <= sat24(AccW'(sub_q[row_q][a].i) - rnd(sum_i, LowFrac));
-                sub_q[row_q][a].q <= sat24(AccW'(sub_q[row_q][a].q) - rnd(sum_q, LowFrac));
-                acc_q[a] <= '0;
-              end
-              term_q <= last_layer;
-              iss_done_q <= 1'b0;
-              iss_row_q <= '0;
-              iss_col_q <= '0;
-              if (row_q == '0) begin
-                phase_q <= Gain;
-              end else begin
-                row_q <= row_q - 1'b1;
-                iss_col_q <= last_layer;
-              end
+          end else begin
+            term_q <= term_q - 1'b1;
+          end
+        end
+      end
+
+      Gain:
+      if (result_valid) begin
+        logic signed [AccW-1:0] half;
+        logic signed [AccW-1:0] t;
+        logic b;
+        half = total_q.i >>> (20 - int'(z_q));
+        t = half >>> 1;
+        b = half[0];
+        if (t[AccW-1] && !(t == '1 && b)) begin
+          gain_q[row_q] <= '0;
+        end else if (!t[AccW-1] && (t[AccW-2:22] > 1 || (t[AccW-2:22] == 1 && (t[21:0] != '0 || b)))) begin
+          gain_q[row_q] <= (GainFracW + 1)'(1 << 22);
+        end else begin
+          gain_q[row_q] <= (GainFracW + 1)'(t[22:0] + 23'(b));
+        end
+        if (row_q == last_layer) next_phase = Expo;
+        else row_q <= row_q + 1'b1;
+      end
+
+      // Each part is shifted to keep one bit below the cut and limited to 18 bits, which keeps
+      // every saturation; Round adds that bit and saturates to 16 bits.
+      Expo: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          for (int a = 0; a < NumAntennas; a++) begin
+            sub_q[l][a].i <= WordW'(half_cut(sub_q[l][a].i, cut_q[l]));
+            sub_q[l][a].q <= WordW'(half_cut(sub_q[l][a].q, cut_q[l]));
+          end
+        end
+        exponent_q <= expo_q;
+        next_phase = Round;
+      end
+
+      Round: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          for (int a = 0; a < NumAntennas; a++) begin
+            if (l >= int'(layers_q)) begin
+              weight_q[l][a] <= '0;
             end else begin
-              for (int a = 0; a < NumAntennas; a++) begin
-                acc_q[a].i <= acc_q[a].i + result[a].i;
-                acc_q[a].q <= acc_q[a].q + result[a].q;
-              end
-              term_q <= term_q - 1'b1;
+              weight_q[l][a].i <= round_half(HalfW'(sub_q[l][a].i));
+              weight_q[l][a].q <= round_half(HalfW'(sub_q[l][a].q));
             end
           end
         end
+        next_phase = Finish;
+      end
 
-        Gain:
-        if (result_valid) begin
-          logic signed [AccW-1:0] g;
-          g = rnd(lane_sum.i, 21 - int'(z_q));
-          gain_q[row_q] <= g < 0 ? '0 : (g > AccW'(1 << 22) ? (GainFracW + 1)'(1 << 22) : (GainFracW + 1)'(g));
-          if (row_q == last_layer) phase_q <= Expo;
-          else row_q <= row_q + 1'b1;
+      Finish: next_phase = Idle;
+
+      // the sums wait in full_q for their product, which later takes their place
+      MeanWait:
+      if (mean_go) begin
+        for (int l = 0; l < MaxLayers; l++) full_q[l] <= AccW'(mean_sum[l]);
+        next_phase = MeanMul;
+        iss_done_q <= 1'b0;
+      end
+
+      // The sum times the reciprocal is formed divided by 2^17 and rounded down, from the
+      // products of its upper and lower parts. The rounding point of the mean lies at least 29
+      // bits up, so the 17 bits left out never change it. The addition takes two steps.
+      MeanMul:
+      if (result_valid) begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          full_q[l] <= result_q[l].i;
+          mean_low_q[l] <= WordW'(result_q[l].q >>> 17);
         end
+        next_phase = MeanCarry;
+      end
 
-        Expo: begin
-          for (int l = 0; l < MaxLayers; l++) begin
-            for (int a = 0; a < NumAntennas; a++) weight_q[l][a] <= expo_weight[l][a];
-          end
-          exponent_q <= expo_value;
-          phase_q <= Finish;
+      MeanCarry: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          {mean_carry_q[l], full_q[l][SplitW-1:0]} <= (SplitW + 1)'(full_q[l][SplitW-1:0]) +
+              (SplitW + 1)'(mean_low_q[l]);
         end
+        next_phase = MeanHigh;
+      end
 
-        Finish: phase_q <= Idle;
-
-        MeanSeed: begin
-          logic [4:0] b;
-          b = 5'(bits_of(GramW'(mean_count)));
-          mean_b_q <= b;
-          rd_q <= WordW'(mean_count) <<< (22 - int'(b));
-          newton_q <= 1'b0;
-          phase_q <= MeanLoad;
+      MeanHigh: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          full_q[l][AccW-1:SplitW] <= full_q[l][AccW-1:SplitW] + (AccW - SplitW)'(mean_carry_q[l]);
         end
+        next_phase = MeanShift;
+      end
 
-        MeanMul:
-        if (result_valid) begin
-          for (int l = 0; l < MaxLayers; l++) begin
-            logic signed [AccW-1:0] full;
-            logic signed [AccW-1:0] m;
-            full = (result[l].i <<< 17) + result[l].q;
-            m = rnd(full, 28 + int'(mean_b_q));
-            mean_q[l] <= m > AccW'(32768) ? GainW'(32768) : GainW'(m);
-          end
-          phase_q <= Finish;
+      // one bit below the rounding point is kept for MeanRound
+      MeanShift: begin
+        for (int l = 0; l < MaxLayers; l++) full_q[l] <= full_q[l] >>> (10 + int'(mean_b_q));
+        next_phase = MeanRound;
+      end
+
+      MeanRound: begin
+        for (int l = 0; l < MaxLayers; l++) begin
+          logic signed [AccW-1:0] half;
+          logic signed [AccW-1:0] m;
+          half = full_q[l] >>> 1;
+          m = half + AccW'(full_q[l][0]);
+          mean_q[l] <= m > AccW'(32768) ? GainW'(32768) : GainW'(m);
         end
+        next_phase = Finish;
+      end
 
-        default: phase_q <= Idle;
-      endcase
+      default: next_phase = Idle;
+    endcase
+
+    if (!rst_n || flush) begin
+      next_phase = Idle;
+      iss_done_q <= 1'b1;
     end
+
+    phase_q <= next_phase;
+    issue_phase_q.gram <= next_phase == Gram;
+    issue_phase_q.column <= next_phase == Column;
+    issue_phase_q.step_t <= next_phase == NewtonT || next_phase == MeanT;
+    issue_phase_q.step_y <= next_phase == NewtonY || next_phase == MeanY;
+    issue_phase_q.lower <= next_phase == Lower;
+    issue_phase_q.forward <= next_phase == Forward;
+    issue_phase_q.scale <= next_phase == Scale;
+    issue_phase_q.back <= next_phase == Back;
+    issue_phase_q.gain <= next_phase == Gain;
+    issue_phase_q.mean <= next_phase == MeanMul;
   end
 
   // the group's inputs
@@ -731,16 +893,15 @@ module ykp_ul_mmse_core
     end
   end
 
-  // common exponent of the substitution rows
+  // Common exponent of the substitution rows, first used by Scale. The last pivot shift is
+  // known from the last Seed on, many cycles before that.
   always_ff @(posedge clk) begin
-    if (phase_q == Forward && row_q == '0) begin
-      int cmax;
-      cmax = 0;
-      for (int l = 0; l < MaxLayers; l++) begin
-        if (l < int'(layers_q) && int'(shift_q[l]) > cmax) cmax = int'(shift_q[l]);
-      end
-      z_q <= 4'((cmax + 1) >> 1);
+    int cmax;
+    cmax = 0;
+    for (int l = 0; l < MaxLayers; l++) begin
+      if (l < int'(layers_q) && int'(shift_q[l]) > cmax) cmax = int'(shift_q[l]);
     end
+    z_q <= 4'((cmax + 1) >> 1);
   end
 
 endmodule

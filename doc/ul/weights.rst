@@ -49,7 +49,7 @@ Every layer l gets its own exponent e_l, so that the scaled diagonal lies in [2^
 
    h'_al = h_al·2^(11 - e_l)   (exact)
 
-e_l lies in [-11, 6]. A' is held in Q22 (1.0 = 2^22) and h' in Q22 as well, both as 24-bit signed parts. |A'_ij| < 2^22 and |h'_al| < 2^22 hold by construction. A layer whose column is zero with σ = 0 gets e_l = -11 and A'_ll = 0 and is caught by the pivot floor below.
+e_l lies in [-11, 6]. A' is held in Q22 (1.0 = 2^22) and h' in Q22 as well, both as 24-bit signed parts. \|A'_ij\| < 2^22 and \|h'_al\| < 2^22 hold by construction. A layer whose column is zero with σ = 0 gets e_l = -11 and A'_ll = 0 and is caught by the pivot floor below.
 
 The weights found from A' and h' (read as Q22 values) equal row l of the weights of A and h times 2^(11 + e_l). The exponent of the group takes this out again.
 
@@ -96,7 +96,7 @@ The rows of H'^H are solved through L, scaled by D^-1 and solved back through L^
 
    V_ia = sat_24(C_ia - rnd(Σ_(i<k<L) V_ka·conj(L_ki), 16)),   i = L-1 down to 0
 
-B is Q22 and stays below 1, because Σ_a |B_ia|² ≤ D_i in exact arithmetic. C and V are Q(21 - z), a format shared by all rows of the group and chosen from the smallest pivot, so that |C_ia| < 2^21.5 in exact arithmetic and V has about one and a half bits of headroom. The shift 22 + z - c_i is at least 11. V is the weight matrix of the equilibrated problem: W_chan, the weights in units of 1/chan-LSB, has row l equal to V_l·2^(z - 32 - e_l).
+B is Q22 and stays below 1, because Σ_a \|B_ia\|² ≤ D_i in exact arithmetic. C and V are Q(21 - z), a format shared by all rows of the group and chosen from the smallest pivot, so that \|C_ia\| < 2^21.5 in exact arithmetic and V has about one and a half bits of headroom. The shift 22 + z - c_i is at least 11. V is the weight matrix of the equilibrated problem: W_chan, the weights in units of 1/chan-LSB, has row l equal to V_l·2^(z - 32 - e_l).
 
 Gain
 ~~~~
@@ -162,9 +162,13 @@ The unit accepts one group of an L-layer item every 6·L cycles (24 cycles at fo
 Implementation
 ~~~~~~~~~~~~~~
 
-Seven group engines (``ykp_ul_mmse_core``) do the work. An engine takes one group at a time and runs the steps above in order, with four complex multipliers of 24 × 24 bits (three pipeline stages) that serve the four antennas or the terms of a sum in parallel. Independent operations of a step issue in consecutive cycles, and a step that needs a result waits for it. An engine takes 38, 76, 118 and 164 cycles for a group of 1, 2, 3 and 4 layers, which is also the group's latency when nothing waits ahead of it.
+Eight group engines (``ykp_ul_mmse_core``) do the work. An engine takes one group at a time and runs the steps above in order, with four complex multipliers of 24 × 24 bits that serve the four antennas or the terms of a sum in parallel. Independent operations of a step issue in consecutive cycles, and a step that needs a result waits for it.
 
-Groups are handed to the engines in ring order and their weight beats are collected in the same order, so the output keeps the order of ``chan``. After the last group of an item, the next engine in the ring receives the item's mean-gain job. It starts only when the collection reaches it, so that the sums hold every group of the item, and it uses the same reciprocal steps as the factorization. An engine is free again once its result has been collected. ``chan.ready`` is high while the next engine in the ring is free and no mean job is owed.
+The products leave the multipliers three cycles after their issue. The real products of the reciprocal steps, of the entries of L and of the scaled rows C have a zero imaginary operand and are written back in that cycle, so such a step takes four cycles. Complex products are registered in that cycle, and the running sum of each lane over the terms of one substitution row and the sum over the lanes are registered one cycle later. A step that writes back a complex product or a sum (Gram matrix, the later columns of the factorization, substitution rows, gains) therefore takes six cycles. The exponent E and the rounding shift of every layer are formed in three register steps while the gains are computed. The weights are rounded in two cycles: the first shifts each part of V to one bit below its rounding point and limits it to 18 bits, which keeps every saturation, and the second adds that bit and saturates to 16 bits.
+
+An engine takes 39, 82, 129 and 180 cycles for a group of 1, 2, 3 and 4 layers. The accepted chan beat is registered before it reaches its engine and the collection takes one cycle, so a group's latency is two cycles longer when nothing waits ahead of it.
+
+Groups are handed to the engines in ring order and their weight beats are collected in the same order, so the output keeps the order of ``chan``. After the last group of an item, the next engine in the ring receives the item's mean-gain job. It forms the reciprocal of the item's group count at once, with the same reciprocal steps as the factorization, and takes the gain sums only when the collection reaches it, so that they hold every group of the item. The gains of a collected group are added to the sums one cycle after the collection. An engine is free again once its result has been collected. ``chan.ready`` is high while the next engine in the ring is free and no mean job is owed.
 
 The unit testbench (``dv/unit/ul_mmse``, the Makefile's unit rule ``unit_ul_mmse``, seed 1) measured these figures with no gaps at the input and no backpressure at the output:
 
@@ -178,22 +182,22 @@ The unit testbench (``dv/unit/ul_mmse``, the Makefile's unit rule ``unit_ul_mmse
      - latency, largest
    * - 1
      - 5
-     - 31
-     - 171
+     - 34
+     - 182
    * - 2
      - 10
-     - 31
-     - 114
+     - 34
+     - 84
    * - 3
      - 16
-     - 31
-     - 117
+     - 36
+     - 131
    * - 4
-     - 23
-     - 47
-     - 163
+     - 22
+     - 40
+     - 182
 
-The rate is met as a mean. Single groups can wait up to 47 cycles, when the collection waits for a slower group or for a mean job ahead of them, and a group of a short item that follows a 4-layer item can wait for that item's groups (171 cycles at 1 layer).
+The rate is met as a mean. Single groups can wait up to 40 cycles, when the collection waits for a slower group or for a mean job ahead of them, and a group of a short item that follows a 4-layer item can wait for that item's groups (182 cycles at 1 layer).
 
 Abort
 ~~~~~
@@ -203,7 +207,28 @@ While ``ctl.abort[c]`` is high, the unit drops the queued items of cell c, takes
 Resources
 ~~~~~~~~~
 
-The seven engines hold 112 multipliers of 24 × 24 bits. Each engine keeps its group's state in flops (the chan values, A, A', h', N, L, D, the reciprocals, B, C or V, accumulators and the rounded weights), about 6,800 bits by count of the declared registers. The seed table is a constant table of 64 entries. The unit uses no RAM.
+The eight engines hold 128 multipliers of 24 × 24 bits. Each engine keeps its group's state in flops (the chan values, A, A', h', N, L, D, the reciprocals, B, C or V, the complex products, running sums and lane sums, the exponent steps and the rounded weights). The seed table is a constant table of 64 entries. The unit uses no RAM.
+
+Synthesis of the unit alone at the slow corner (``make synth TOP=ykp_ul_mmse``, two synthesis threads) gives these figures. The clock of 80 MHz is not met yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - cells
+     - 1,074,259
+   * - registers
+     - 83,609
+   * - area
+     - 13.40 mm²
+   * - timing by the tool's layout estimate
+     - missed by 0.85 ns
+   * - worst slack at ideal clocks before repair
+     - −3.19 ns
+
+The latest paths are single carry chains of 49 to 52 bits in one cycle: the complex product of a lane, the running sum and the sum over the lanes. In the synthesis estimate of the engine by itself every path meets the clock, and the timing of the whole unit, with its longer wires, is about 3 ns later on the same paths.
 
 Error budget
 ~~~~~~~~~~~~
