@@ -19,6 +19,10 @@ foreach line [split [read [open $file_list]] "\n"] {
 read_rtl -top $top -define YKP_SRAM_MACROS {*}$sources
 read_sdc $constraints
 set_thread_count $::env(SYNTH_THREADS)
+# a block whose units miss the period by their wires alone aims at a share of it
+if {[info exists ::env(SYNTH_AIM)]} {
+  set_layout_estimate -figures [list aim $::env(SYNTH_AIM)]
+}
 # inner stages guide the equivalence check of the unit's netlists
 if {[info exists ::env(SYNTH_STAGES)]} {
   synthesize -stages $::env(SYNTH_STAGES)
