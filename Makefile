@@ -157,10 +157,12 @@ mutants:
 # TOP=ykp_ul_top, TOP=ykp_ul_host); an uplink top takes the uplink file list
 TOP ?= ykp_top
 SYNTH_LIST = $(if $(filter ykp_ul_%,$(TOP)),$(UL_RTL_LIST),$(RTL_LIST))
+# the uplink is synthesized for 80 % of the period, which leaves its long sums room for their wires
+SYNTH_ENV = $(if $(filter ykp_ul_%,$(TOP)),SYNTH_AIM=0.8,)
 
 synth:
 	@mkdir -p $(BUILD)/synth/$(TOP)
-	$(call synth_run,$(TOP),$(SYNTH_LIST),syn/ykp.sdc,$(BUILD)/synth/$(TOP))
+	$(call synth_run,$(TOP),$(SYNTH_LIST),syn/ykp.sdc,$(BUILD)/synth/$(TOP),$(SYNTH_ENV))
 
 # pnr: each unit synthesized, placed and routed at the slow and fast corners and its routed netlist
 # proved equal to its RTL; beside them the synthesized block through one top-level test and a reset
