@@ -43,6 +43,8 @@ module ykp_ul_sched
   cell_t [1:0] answer_cell_q;
 
   // arbiter and item register
+  logic [NumCells-1:0] abort_q;
+  logic [NumCells-1:0] abort_rise;
   logic decide;
   logic grant;
   cell_t grant_cell;
@@ -77,6 +79,7 @@ module ykp_ul_sched
         .clk             (clk),
         .rst_n           (rst_n),
         .abort           (ctl.abort[c]),
+        .abort_held      (abort_q[c]),
         .budget          (ctl.budget[c]),
         .push            (push[c]),
         .push_slot       (desc.desc_slot),
@@ -145,7 +148,16 @@ module ykp_ul_sched
 
   // no decision while a cell is still looking up its next item, which would otherwise count as
   // not eligible and lose its place in the round
-  assign decide = !out_valid_q && refilling == '0;
+  assign decide = !out_valid_q && refilling == '0 && abort_rise == '0;
+
+  // The arbiter sees an abort one cycle late, off the path from the port to the credits, and
+  // takes no decision in the cycle an abort rises.
+  always_ff @(posedge clk) begin
+    if (!rst_n) abort_q <= '0;
+    else abort_q <= ctl.abort;
+  end
+
+  assign abort_rise = ctl.abort & ~abort_q;
 
   // deficit-weighted round robin into the item register
   ykp_ul_sched_arb #(

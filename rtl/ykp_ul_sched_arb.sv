@@ -18,23 +18,41 @@ module ykp_ul_sched_arb
 );
 
   logic [NumCells-1:0][CreditW-1:0] quantum;
-  logic [NumCells-1:0][CreditW-1:0] credit_now;
   logic [NumCells-1:0][CreditW-1:0] credit_d;
   logic [NumCells-1:0] member_q;
+  logic [NumCells-1:0] restart;
   logic [NumCells-1:0] can_pay;
   logic [NumCells-1:0] candidate;
   logic new_round;
   cell_t last_q;
 
+  // sums and compares for both starting credits
+  logic [NumCells-1:0] quantum_pays;
+  logic [NumCells-1:0] credit_pays;
+  logic [NumCells-1:0][CreditW-1:0] quantum_paid;
+  logic [NumCells-1:0][CreditW-1:0] credit_paid;
+  logic [NumCells-1:0][CreditW-1:0] quantum_added;
+  logic [NumCells-1:0][CreditW-1:0] credit_added;
+
   // a cell that joins starts a new round with every eligible cell at its quantum
   assign new_round = (eligible & ~member_q) != '0;
 
+  // eligible and the abort behind it arrive late, so everything that does not depend on them is
+  // computed for both starting credits and only selected by them
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     logic [CellWeightW-1:0] weight_used;
     assign weight_used = (weight[c] == '0) ? CellWeightW'(1) : weight[c];
     assign quantum[c] = CreditW'(weight_used) * CreditW'(QuantumUnit);
-    assign credit_now[c] = (new_round && eligible[c]) ? quantum[c] : credit[c];
-    assign can_pay[c] = credit_now[c] >= CreditW'(cost[c]);
+
+    assign quantum_pays[c] = quantum[c] >= CreditW'(cost[c]);
+    assign credit_pays[c] = credit[c] >= CreditW'(cost[c]);
+    assign quantum_paid[c] = quantum[c] - CreditW'(cost[c]);
+    assign credit_paid[c] = credit[c] - CreditW'(cost[c]);
+    assign quantum_added[c] = quantum[c] + quantum[c];
+    assign credit_added[c] = credit[c] + quantum[c];
+
+    assign restart[c] = new_round && eligible[c];
+    assign can_pay[c] = restart[c] ? quantum_pays[c] : credit_pays[c];
   end
 
   assign candidate = eligible & can_pay;
@@ -52,9 +70,10 @@ module ykp_ul_sched_arb
     if (decide) begin
       for (int c = 0; c < NumCells; c++) begin
         if (!eligible[c]) credit_d[c] = '0;
-        else if (grant && grant_cell == cell_t'(c)) credit_d[c] = credit_now[c] - CreditW'(cost[c]);
-        else if (replenish) credit_d[c] = credit_now[c] + quantum[c];
-        else credit_d[c] = credit_now[c];
+        else if (grant && grant_cell == cell_t'(c))
+          credit_d[c] = restart[c] ? quantum_paid[c] : credit_paid[c];
+        else if (replenish) credit_d[c] = restart[c] ? quantum_added[c] : credit_added[c];
+        else credit_d[c] = restart[c] ? quantum[c] : credit[c];
       end
     end
   end

@@ -6,6 +6,7 @@ module ykp_ul_sched_cell
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic abort_held,
     input logic [BudgetW-1:0] budget,
 
     // descriptors from the host
@@ -135,7 +136,7 @@ module ykp_ul_sched_cell
 
   // entries of the current descriptor
   assign skip_note = state_q == CellCand && !abort && (cand_invalid_q || expired);
-  assign eligible = state_q == CellCand && !abort && !cand_invalid_q && !expired;
+  assign eligible = state_q == CellCand && !abort_held && !cand_invalid_q && !expired;
   assign last_item = slot_q && alloc_q == AllocW'(head.alloc_count - 1'b1);
   assign advance = grant || (skip_note && note_accept);
   assign pop = head_done && note_accept;

@@ -46,9 +46,9 @@ The two sequencers share the lookup port. A lookup is registered before it reach
 Arbitration
 -----------
 
-The arbiter is an interleaved deficit-weighted round robin. An item costs its number of resource blocks, 1 to 100, and a cell's quantum is 100 times its ``WEIGHT`` (a weight of 0 counts as 1). A cell is eligible when its sequencer holds an item candidate, the cell is not aborting and its budget has not run out.
+The arbiter is an interleaved deficit-weighted round robin. An item costs its number of resource blocks, 1 to 100, and a cell's quantum is 100 times its ``WEIGHT`` (a weight of 0 counts as 1). A cell is eligible when its sequencer holds an item candidate, ``ctl.abort`` of the cell was low in the previous cycle and its budget has not run out.
 
-A decision is taken in a cycle where the item register is empty and neither sequencer is in start, lookup or wait. The second condition keeps a cell that is only fetching its next candidate from counting as not eligible, which would cost it its place in the round. It delays a decision by at most five cycles. In a decision cycle:
+A decision is taken in a cycle where the item register is empty, neither sequencer is in start, lookup or wait, and no ``ctl.abort`` bit rises. The second condition keeps a cell that is only fetching its next candidate from counting as not eligible, which would cost it its place in the round. It delays a decision by at most five cycles. The third keeps the abort input off the path to the credits, because the arbiter sees an abort one cycle late. In a decision cycle:
 
 1. Every cell that is not eligible has its credit set to zero.
 2. When a cell is eligible but was not eligible in the previous decision cycle, it joins, and a new round starts: every eligible cell has its credit set to its quantum.
