@@ -51,6 +51,7 @@ module ykp_ul_host_fetch
   desc_t [NumCells-1:0] desc_q;
   logic [NumCells-1:0][NumDescSlots-1:0] slot_used_q;
   logic [NumCells-1:0][RingIdxW-1:0] cons_q;
+  logic [NumCells-1:0][RingLog2Max-1:0] entry_offset_q;
   addr_t [NumCells-1:0] entry_addr_q;
   logic [NumCells-1:0] discard_q;
   logic [NumCells-1:0] read_error_q;
@@ -297,13 +298,15 @@ module ykp_ul_host_fetch
       end
     end
 
-    // entry address kept ready ahead of the request, off the request mux's path
+    // Entry address kept ready ahead of the request, over two cycles to keep the mask off the
+    // adder. A new cons_q is used no earlier than two cycles later, after the hand and idle states.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        entry_addr_q[c] <= '0;
+        entry_offset_q[c] <= '0;
+        entry_addr_q[c]   <= '0;
       end else begin
-        entry_addr_q[c] <= dring_base[c] +
-            addr_t'({ring_slot(cons_q[c][RingLog2Max-1:0], dring_log2[c]), 4'd0});
+        entry_offset_q[c] <= ring_slot(cons_q[c][RingLog2Max-1:0], dring_log2[c]);
+        entry_addr_q[c]   <= dring_base[c] + addr_t'({entry_offset_q[c], 4'd0});
       end
     end
 
