@@ -23,7 +23,7 @@ module ykp_ul_eq
   localparam int unsigned ScShiftW = 6;
   localparam int unsigned PhaseIdxW = 12;
   localparam int unsigned TrigW = 16;
-  localparam int unsigned Latency = 9;
+  localparam int unsigned Latency = 13;
   localparam int unsigned ByteOffsetW = 17;
 
   logic live_q;
@@ -78,6 +78,8 @@ module ykp_ul_eq
   logic [SlotW-1:0] wr_slot_q;
   logic [SlotW-1:0] rd_slot_q;
   logic [Slots-1:0] slot_full_q;
+  logic wr_slot_full;
+  logic rd_slot_full;
   logic weight_drop_beat;
   logic weight_take;
   logic wchunk_end;
@@ -86,8 +88,12 @@ module ykp_ul_eq
   assign witem = queue_q[weight_sel_q[0]];
   assign witem_valid = weight_sel_q < 2'(QueueDepth) && queue_valid_q[weight_sel_q[0]] &&
       !queue_drop[weight_sel_q[0]];
+  // slot pointers never reach 3
+  assign wr_slot_full = (slot_full_q & (Slots'(1) << wr_slot_q)) != '0;
+  assign rd_slot_full = (slot_full_q & (Slots'(1) << rd_slot_q)) != '0;
+
   assign weight_drop_beat = ctl.abort[weight.cell_id];
-  assign weight.ready = rst_n && live_q && (weight_drop_beat || (witem_valid && !slot_full_q[wr_slot_q]));
+  assign weight.ready = rst_n && live_q && (weight_drop_beat || (witem_valid && !wr_slot_full));
   assign weight_take = weight.valid && weight.ready && !weight_drop_beat;
   assign wchunk_end = wsc_q + 6'(witem.spacing) == chunk_length(witem.num_rb, wchunk_q);
   assign witem_end = wchunk_end && wchunk_q == chunk_count(witem.num_rb) - 1'b1;
@@ -103,6 +109,7 @@ module ykp_ul_eq
   logic [MaxLayers-1:0][AngleW-1:0] phase_q;
 
   logic [5:0] chunk_len;
+  logic at_start_q;
   logic [2:0] symbol_count;
   logic symbol_end;
   logic chunk_end;
@@ -119,7 +126,7 @@ module ykp_ul_eq
   assign item_done = take && chunk_end && chunk_q == chunk_count(head.num_rb) - 1'b1;
 
   assign data_drop_beat = ctl.abort[data.cell_id];
-  assign can_take = head_valid && slope_valid_q[0] && !slope_drop[0] && slot_full_q[rd_slot_q] &&
+  assign can_take = head_valid && slope_valid_q[0] && !slope_drop[0] && rd_slot_full &&
       (sc_q != '0 || place_free);
   assign data.ready = rst_n && live_q && (data_drop_beat || can_take);
   assign take = data.valid && data.ready && !data_drop_beat;
@@ -128,9 +135,26 @@ module ykp_ul_eq
   logic first_beat;
   logic [MaxLayers-1:0][AngleW-1:0] chunk_phase;
   logic [MaxLayers-1:0][AngleW-1:0] phase;
-  logic [MaxLayers-1:0][AngleW-1:0] step48;
 
-  assign first_beat = chunk_q == '0 && symbol_q == '0 && sc_q == '0;
+  assign first_beat = at_start_q;
+
+  // The phase sums are split in halves with both carries into the upper half, because a ripple
+  // over all 24 bits behind the phase select does not meet the clock.
+  localparam int unsigned AngleLowW = AngleW / 2;
+  localparam int unsigned AngleHighW = AngleW - AngleLowW;
+
+  function automatic logic [AngleW-1:0] add_angle(input logic [AngleW-1:0] a,
+                                                  input logic [AngleW-1:0] b);
+    logic [AngleLowW:0] low;
+    logic [AngleHighW-1:0] high_carry;
+    logic [AngleHighW-1:0] high_plain;
+    low = (AngleLowW + 1)'(a[AngleLowW-1:0]) + (AngleLowW + 1)'(b[AngleLowW-1:0]);
+    high_plain = a[AngleW-1:AngleLowW] + b[AngleW-1:AngleLowW];
+    high_carry = a[AngleW-1:AngleLowW] + b[AngleW-1:AngleLowW] + 1'b1;
+    return {low[AngleLowW] ? high_carry : high_plain, low[AngleLowW-1:0]};
+  endfunction
+
+  logic [MaxLayers-1:0][AngleW-1:0] step48;
 
   always_comb begin
     for (int l = 0; l < MaxLayers; l++) begin
@@ -142,7 +166,6 @@ module ykp_ul_eq
 
   // output place of a new data symbol
   logic reserve;
-  addr_t [MaxLayers-1:0] reserve_addr;
   logic [ByteOffsetW-1:0] row;
   logic [ByteOffsetW-1:0] offset;
 
@@ -152,8 +175,21 @@ module ykp_ul_eq
   )) + 32'(symbol_q)));
   assign offset = row + ByteOffsetW'(192 * 32'(chunk_q));
 
-  always_comb begin
-    for (int l = 0; l < MaxLayers; l++) reserve_addr[l] = head.out_addr[l] + addr_t'(offset);
+  // The burst addresses are added a cycle after the reservation, off the offset multiplier's path.
+  // The place is read out no earlier than Latency cycles later.
+  logic addr_valid_q;
+  logic [PlaceW-1:0] addr_place_q;
+  addr_t [MaxLayers-1:0] addr_base_q;
+  logic [ByteOffsetW-1:0] addr_offset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) addr_valid_q <= 1'b0;
+    else addr_valid_q <= reserve;
+    if (reserve) begin
+      addr_place_q  <= fill_place;
+      addr_base_q   <= head.out_addr;
+      addr_offset_q <= offset;
+    end
   end
 
   // queue updates
@@ -296,7 +332,7 @@ module ykp_ul_eq
       .rd_data(weight_word)
   );
 
-  // data side counters
+  // data side counters, with a flag for all of them at zero
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chunk_q <= '0;
@@ -305,13 +341,16 @@ module ykp_ul_eq
       group_q <= '0;
       sub_q <= '0;
       place_q <= '0;
+      at_start_q <= 1'b1;
     end else if (head_abort) begin
       chunk_q <= '0;
       symbol_q <= '0;
       sc_q <= '0;
       group_q <= '0;
       sub_q <= '0;
+      at_start_q <= 1'b1;
     end else if (take) begin
+      at_start_q <= item_done;
       if (reserve) place_q <= fill_place;
       if (symbol_end) begin
         sc_q <= '0;
@@ -338,8 +377,8 @@ module ykp_ul_eq
   always_ff @(posedge clk) begin
     if (take) begin
       for (int l = 0; l < MaxLayers; l++) begin
-        phase_q[l] <= phase[l] + slope_step_q[0][l];
-        chunk_phase_q[l] <= chunk_end ? chunk_phase[l] + step48[l] : chunk_phase[l];
+        phase_q[l] <= add_angle(phase[l], slope_step_q[0][l]);
+        chunk_phase_q[l] <= chunk_end ? add_angle(chunk_phase[l], step48[l]) : chunk_phase[l];
       end
     end
   end
@@ -449,9 +488,10 @@ module ykp_ul_eq
   logic [NumCells-1:0] out_busy;
 
   ykp_ul_eq_out #(
-      .Places  (Places),
-      .PlaceW  (PlaceW),
-      .BeatIdxW(BeatIdxW)
+      .Places(Places),
+      .PlaceW(PlaceW),
+      .BeatIdxW(BeatIdxW),
+      .ByteOffsetW(ByteOffsetW)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -461,7 +501,10 @@ module ykp_ul_eq
       .reserve_cell(head.cell_id),
       .reserve_layers(head.layers),
       .reserve_beats(BeatIdxW'(chunk_len >> 2)),
-      .reserve_addr(reserve_addr),
+      .addr_valid(addr_valid_q),
+      .addr_place(addr_place_q),
+      .addr_base(addr_base_q),
+      .addr_offset(addr_offset_q),
       .reserve_item_last(symbol_q == symbol_count - 1'b1 && chunk_q == chunk_count(
           head.num_rb
       ) - 1'b1),

@@ -71,58 +71,106 @@ module ykp_ul_eq_layer
   end
 
   // side inputs delayed to their stage
-  logic [ScaleShiftW-1:0] scale_shift_d[3];
-  logic signed [TrigW-1:0] cosine_d[4];
-  logic signed [TrigW-1:0] sine_d[4];
+  logic [ScaleShiftW-1:0] scale_shift_d[5];
+  logic signed [TrigW-1:0] cosine_d[7];
+  logic signed [TrigW-1:0] sine_d[7];
 
   always_ff @(posedge clk) begin
     scale_shift_d[0] <= scale_shift;
     cosine_d[0] <= cosine;
     sine_d[0] <= sine;
-    for (int s = 1; s < 4; s++) begin
+    for (int s = 1; s < 7; s++) begin
       cosine_d[s] <= cosine_d[s-1];
       sine_d[s]   <= sine_d[s-1];
     end
-    for (int s = 1; s < 3; s++) scale_shift_d[s] <= scale_shift_d[s-1];
+    for (int s = 1; s < 5; s++) scale_shift_d[s] <= scale_shift_d[s-1];
   end
 
-  // sum over antennas
+  // sum over antennas, two antennas per half
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfAntennas = NumAntennas / Halves;
+
+  logic signed [AccW-1:0] half_i_q[Halves];
+  logic signed [AccW-1:0] half_q_q[Halves];
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < Halves; h++) begin
+      logic signed [AccW-1:0] sum_i;
+      logic signed [AccW-1:0] sum_q;
+      sum_i = '0;
+      sum_q = '0;
+      for (int k = 0; k < HalfAntennas; k++) begin
+        sum_i = sum_i + AccW'(prod_ii[h*HalfAntennas+k]) - AccW'(prod_qq[h*HalfAntennas+k]);
+        sum_q = sum_q + AccW'(prod_iq[h*HalfAntennas+k]) + AccW'(prod_qi[h*HalfAntennas+k]);
+      end
+      half_i_q[h] <= sum_i;
+      half_q_q[h] <= sum_q;
+    end
+  end
+
+  // halves added over two cycles, low bits first with the carry kept
+  localparam int unsigned LowW = AccW / 2;
+  localparam int unsigned HighW = AccW - LowW;
+
+  logic [LowW:0] low_i_q;
+  logic [LowW:0] low_q_q;
+  logic [HighW-1:0] high_i_q;
+  logic [HighW-1:0] high_q_q;
   logic signed [AccW-1:0] acc_i_q;
   logic signed [AccW-1:0] acc_q_q;
 
   always_ff @(posedge clk) begin
-    logic signed [AccW-1:0] sum_i;
-    logic signed [AccW-1:0] sum_q;
-    sum_i = '0;
-    sum_q = '0;
-    for (int a = 0; a < NumAntennas; a++) begin
-      sum_i = sum_i + AccW'(prod_ii[a]) - AccW'(prod_qq[a]);
-      sum_q = sum_q + AccW'(prod_iq[a]) + AccW'(prod_qi[a]);
-    end
-    acc_i_q <= sum_i;
-    acc_q_q <= sum_q;
+    low_i_q  <= (LowW + 1)'(half_i_q[0][LowW-1:0]) + (LowW + 1)'(half_i_q[1][LowW-1:0]);
+    low_q_q  <= (LowW + 1)'(half_q_q[0][LowW-1:0]) + (LowW + 1)'(half_q_q[1][LowW-1:0]);
+    high_i_q <= half_i_q[0][AccW-1:LowW] + half_i_q[1][AccW-1:LowW];
+    high_q_q <= half_q_q[0][AccW-1:LowW] + half_q_q[1][AccW-1:LowW];
+    acc_i_q  <= {high_i_q + HighW'(low_i_q[LowW]), low_i_q[LowW-1:0]};
+    acc_q_q  <= {high_q_q + HighW'(low_q_q[LowW]), low_q_q[LowW-1:0]};
   end
 
-  // exponent shift to q14 with two guard bits
-  function automatic logic signed [GuardW-1:0] scale_to_guard(input logic signed [AccW-1:0] value,
-                                                              input logic [ScaleShiftW-1:0] amount);
+  // Exponent shift to q14 with two guard bits. Rounding half up is the truncated shift plus the
+  // first bit shifted out, added in the next cycle on the 18 bits that survive saturation.
+  typedef struct packed {
+    logic fits;
+    logic negative;
+    logic round;
+    logic [GuardW-1:0] value;
+  } truncated_t;
+
+  function automatic truncated_t truncate_to_guard(input logic signed [AccW-1:0] value,
+                                                   input logic [ScaleShiftW-1:0] amount);
     logic signed [WideW-1:0] wide;
-    logic signed [WideW-1:0] bias;
     logic signed [WideW-1:0] shifted;
+    logic [WideW-1:0] below;
+    truncated_t truncated;
     wide = WideW'(value) <<< GuardW;
-    bias = (amount == '0) ? '0 : (WideW'(1) <<< (amount - 1'b1));
-    shifted = (wide + bias) >>> amount;
-    if (shifted > WideW'((1 << (GuardW - 1)) - 1)) return GuardW'((1 << (GuardW - 1)) - 1);
-    if (shifted < -WideW'(1 << (GuardW - 1))) return GuardW'(-(1 << (GuardW - 1)));
-    return GuardW'(shifted);
+    shifted = wide >>> amount;
+    below = wide << (WideW'(WideW) - WideW'(amount));
+    truncated.fits = shifted[WideW-1:GuardW-1] == '0 || shifted[WideW-1:GuardW-1] == '1;
+    truncated.negative = shifted[WideW-1];
+    truncated.round = amount != '0 && below[WideW-1];
+    truncated.value = shifted[GuardW-1:0];
+    return truncated;
   endfunction
 
+  function automatic logic signed [GuardW-1:0] round_to_guard(input truncated_t truncated);
+    logic [GuardW-1:0] largest;
+    largest = GuardW'((1 << (GuardW - 1)) - 1);
+    if (!truncated.fits) return truncated.negative ? ~largest : largest;
+    if (truncated.round && truncated.value == largest) return largest;
+    return truncated.value + GuardW'(truncated.round);
+  endfunction
+
+  truncated_t truncated_i_q;
+  truncated_t truncated_q_q;
   logic signed [GuardW-1:0] guard_i_q;
   logic signed [GuardW-1:0] guard_q_q;
 
   always_ff @(posedge clk) begin
-    guard_i_q <= scale_to_guard(acc_i_q, scale_shift_d[2]);
-    guard_q_q <= scale_to_guard(acc_q_q, scale_shift_d[2]);
+    truncated_i_q <= truncate_to_guard(acc_i_q, scale_shift_d[4]);
+    truncated_q_q <= truncate_to_guard(acc_q_q, scale_shift_d[4]);
+    guard_i_q <= round_to_guard(truncated_i_q);
+    guard_q_q <= round_to_guard(truncated_q_q);
   end
 
   // slope rotation
@@ -134,44 +182,44 @@ module ykp_ul_eq_layer
   ykp_fe_mult #(
       .AW(GuardW),
       .BW(TrigW),
-      .Stages(2)
+      .Stages(3)
   ) u_rot_ic (
       .clk(clk),
       .a(guard_i_q),
-      .b(cosine_d[3]),
+      .b(cosine_d[6]),
       .product(rot_ic)
   );
 
   ykp_fe_mult #(
       .AW(GuardW),
       .BW(TrigW),
-      .Stages(2)
+      .Stages(3)
   ) u_rot_qs (
       .clk(clk),
       .a(guard_q_q),
-      .b(sine_d[3]),
+      .b(sine_d[6]),
       .product(rot_qs)
   );
 
   ykp_fe_mult #(
       .AW(GuardW),
       .BW(TrigW),
-      .Stages(2)
+      .Stages(3)
   ) u_rot_is (
       .clk(clk),
       .a(guard_i_q),
-      .b(sine_d[3]),
+      .b(sine_d[6]),
       .product(rot_is)
   );
 
   ykp_fe_mult #(
       .AW(GuardW),
       .BW(TrigW),
-      .Stages(2)
+      .Stages(3)
   ) u_rot_qc (
       .clk(clk),
       .a(guard_q_q),
-      .b(cosine_d[3]),
+      .b(cosine_d[6]),
       .product(rot_qc)
   );
 

@@ -1,9 +1,10 @@
 module ykp_ul_eq_out
   import ykp_ul_pkg::*;
 #(
-    parameter int unsigned Places   = 4,
-    parameter int unsigned PlaceW   = 2,
-    parameter int unsigned BeatIdxW = 4
+    parameter int unsigned Places = 4,
+    parameter int unsigned PlaceW = 2,
+    parameter int unsigned BeatIdxW = 4,
+    parameter int unsigned ByteOffsetW = 17
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,8 +16,13 @@ module ykp_ul_eq_out
     input  cell_t                   reserve_cell,
     input  logic  [LayerCountW-1:0] reserve_layers,
     input  logic  [   BeatIdxW-1:0] reserve_beats,
-    input  addr_t [  MaxLayers-1:0] reserve_addr,
     input  logic                    reserve_item_last,
+
+    // burst addresses of the place reserved a cycle earlier
+    input logic                    addr_valid,
+    input logic  [     PlaceW-1:0] addr_place,
+    input addr_t [  MaxLayers-1:0] addr_base,
+    input logic  [ByteOffsetW-1:0] addr_offset,
 
     // equalized subcarriers of all layers
     input logic                    result_valid,
@@ -87,7 +93,7 @@ module ykp_ul_eq_out
     end else if (hold_count_q != '0) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = {hold_place_q, LayerIdxW'(2'd3 - hold_count_q + 2'd1), hold_beat_q};
-      ram_wr_data = hold_q[2'd3-hold_count_q];
+      ram_wr_data = hold_q[0];
       fill_done   = hold_last_q && hold_count_q == 2'd1;
     end
   end
@@ -105,6 +111,8 @@ module ykp_ul_eq_out
       hold_place_q <= result_place;
       hold_beat_q  <= result_beat;
       hold_last_q  <= result_symbol_last;
+    end else if (hold_count_q != '0) begin
+      for (int l = 0; l < MaxLayers - 2; l++) hold_q[l] <= hold_q[l+1];
     end
   end
 
@@ -262,8 +270,11 @@ module ykp_ul_eq_out
       place_cell_q[fill_ptr_q] <= reserve_cell;
       place_layers_q[fill_ptr_q] <= reserve_layers;
       place_beats_q[fill_ptr_q] <= reserve_beats;
-      place_addr_q[fill_ptr_q] <= reserve_addr;
       place_item_last_q[fill_ptr_q] <= reserve_item_last;
+    end
+    if (addr_valid) begin
+      for (int l = 0; l < MaxLayers; l++)
+      place_addr_q[addr_place][l] <= addr_base[l] + addr_t'(addr_offset);
     end
   end
 

@@ -101,7 +101,7 @@ The output buffer holds four data symbols of a chunk for all four layers (one da
 Implementation
 ~~~~~~~~~~~~~~
 
-A data beat is taken in cycle t when its chunk's weights are complete, the item's slope is there and, for the first beat of a data symbol, an output place is free. In the same cycle the weight buffer is read at the chunk's place and the subcarrier's group (two cycles), and the phase of every layer is formed and rounded to its table index. Each layer has its own datapath (``ykp_ul_eq_layer``): 16 multipliers of 16 × 16 bits and the antenna sum, the exponent shift, four multipliers of 18 × 16 bits for the rotation and the output rounding, seven cycles in all. The outputs of the four layers reach the packing registers in cycle t + 9. Four subcarriers of a layer form a beat, which is written to the symbol store, layer 0 at once and layers 1 to 3 in the next three cycles. A symbol place whose last beat is written is read out burst by burst into an output FIFO of four beats.
+A data beat is taken in cycle t when its chunk's weights are complete, the item's slope is there and, for the first beat of a data symbol, an output place is free. In the same cycle the weight buffer is read at the chunk's place and the subcarrier's group (two cycles), and the phase of every layer is formed and rounded to its table index. Each layer has its own datapath (``ykp_ul_eq_layer``), eleven cycles in all: 16 multipliers of 16 × 16 bits over two stages, the antenna sum over three (two antennas per half, then the low and the high bits of the total), the exponent shift over two (the truncated shift, then the rounding bit added on the 18 bits that survive saturation), four multipliers of 18 × 16 bits over three stages for the rotation, and the output rounding. The outputs of the four layers reach the packing registers in cycle t + 13. The burst addresses of a symbol place are added in the cycle after the place is reserved. Four subcarriers of a layer form a beat, which is written to the symbol store, layer 0 at once and layers 1 to 3 in the next three cycles. A symbol place whose last beat is written is read out burst by burst into an output FIFO of four beats.
 
 The weight buffer is one two-port RAM of 256 words of 518 bits (three places of 64 groups, 512 bits of weights and 6 of exponent). The symbol store is one two-port RAM of 256 words of 128 bits (four places of four layers and 16 beats). Each layer has its own table of 1,024 entries of 30 bits (the sine and cosine pair of the table above), so 80 multipliers and four tables serve the four layers.
 
