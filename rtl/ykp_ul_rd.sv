@@ -137,8 +137,9 @@ module ykp_ul_rd
       fetch_left_q   <= fetch.req_beats;
       fetch_cell_q   <= fetch.req_cell;
     end else if (fetch_take) begin
+      // a piece that is not the last one ends at the page boundary
       if (fetch_final) fetch_active_q <= 1'b0;
-      fetch_addr_q <= fetch_addr_q + addr_t'({fetch_beats, 4'd0});
+      else fetch_addr_q <= {fetch_addr_q[AxiAddrW-1:12] + 1'b1, 8'd0, fetch_addr_q[3:0]};
       fetch_left_q <= fetch_left_q - fetch_beats;
     end
   end

@@ -6,7 +6,7 @@ The grid reader (``ykp_ul_rd``) owns the AXI4 read channel. It reads the resourc
 Read order
 ----------
 
-Items are taken from ``ykp_ul_item_if`` into a queue of two when they fire. Row addresses of the item's DMRS symbol and first data symbol are computed at fire, so the walk itself needs only additions. Every read covers one chunk of one symbol: chunk c starts at subcarrier 48c of the allocation and has ``chunk_length`` beats (48, or the remainder of the last chunk). Its address is grid address + symbol × stride + 16 × (12 × first resource block + 48c).
+Items are taken from ``ykp_ul_item_if`` into a queue of two when they fire. When the walk loads an item, the row addresses of its DMRS symbol and first data symbol are computed in three cycles (the symbol and resource block offsets, the low 28 bits of their sum with the grid address, then the high bits), so the walk itself needs only additions. These and the other address sums are split into short carry segments to meet the clock. Every read covers one chunk of one symbol: chunk c starts at subcarrier 48c of the allocation and has ``chunk_length`` beats (48, or the remainder of the last chunk). Its address is grid address + symbol × stride + 16 × (12 × first resource block + 48c).
 
 The reads of an item with C chunks are issued in this order:
 
@@ -14,7 +14,7 @@ The reads of an item with C chunks are issued in this order:
 #. pass 2: DMRS chunks 0 to C − 1;
 #. pass 3: DMRS chunks 0 and 1, then for each chunk c from 0 to C − 1 the DMRS of chunk c + 2 if it exists, followed by one read per data symbol of chunk c, in symbol order.
 
-The next item is loaded as soon as the last data read of the current item has been handed to the page split, so its pass 1 follows the current item's last read without a gap on the address channel.
+The next item is loaded as soon as the last data read of the current item has been handed to the page split, so its first pass 1 read reaches the page split three cycles after the current item's last read. The reads of the current item are still being issued in that time, because every read is a burst of up to 48 beats.
 
 Page split and address channel
 ------------------------------
