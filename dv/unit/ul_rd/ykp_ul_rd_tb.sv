@@ -243,7 +243,8 @@ module ykp_ul_rd_tb;
       item.valid <= 1'b0;
       item_gap <= 0;
     end else if (item.fire) begin
-      expect_item(next_item);
+      // an item that fires while its cell is aborting is dropped by the reader
+      if (!ctl.abort[item.item.cell_id]) expect_item(next_item);
       next_item <= next_item + 1;
       item.valid <= 1'b0;
       item_gap <= $urandom_range(0, 3) == 0 ? $urandom_range(0, 2000) : $urandom_range(0, 30);
@@ -257,10 +258,18 @@ module ykp_ul_rd_tb;
     end
   end
 
-  // abort of cell_id 1 now and then, held until the reader lets go of the cell_id
+  // Abort of cell_id 1 now and then, held until the reader lets go of the cell_id. The cell's
+  // expectations are dropped at the next edge, when every checker sees the abort, so that a beat
+  // taken at the edge that raises it is still checked.
+  logic forget_pending;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctl.abort <= '0;
+      forget_pending <= 1'b0;
+    end else if (forget_pending) begin
+      forget_pending <= 1'b0;
+      forget_cell(1);
     end else if (ctl.abort[1]) begin
       if (!ctl.rd_busy[1] && cycle > abort_since + 20) ctl.abort[1] <= 1'b0;
       if (cycle > abort_since + 20000) begin
@@ -271,7 +280,7 @@ module ykp_ul_rd_tb;
       ctl.abort[1] <= 1'b1;
       abort_since <= cycle;
       aborts_done <= aborts_done + 1;
-      forget_cell(1);
+      forget_pending <= 1'b1;
     end
   end
 
@@ -306,7 +315,7 @@ module ykp_ul_rd_tb;
       fetch_gap <= $urandom_range(0, 400);
     end else if (fetch_gap != 0) begin
       fetch_gap <= fetch_gap - 1;
-    end else if (!fetch.req_valid) begin
+    end else if (!fetch.req_valid && next_item < item_count) begin
       fetch.req_valid <= 1'b1;
       fetch.req_addr <= addr_t'({$urandom_range(0, 65535), 12'd0}) + addr_t'(
           $urandom_range(0, 1) ? 16 * $urandom_range(0, 255) : 4096 - 16 * $urandom_range(1, 8));
