@@ -397,6 +397,26 @@ module ykp_ul_wr_cell
     end
   end
 
+  // Address sum in carry-select segments, because a ripple over all 40 bits does not meet the
+  // clock.
+  localparam int unsigned SegmentW = 10;
+  localparam int unsigned Segments = AxiAddrW / SegmentW;
+
+  function automatic addr_t add_address(input addr_t a, input addr_t b);
+    addr_t sum;
+    logic carry;
+    logic [SegmentW:0] plain;
+    logic [SegmentW:0] carried;
+    carry = 1'b0;
+    for (int k = 0; k < Segments; k++) begin
+      plain = (SegmentW + 1)'(a[k*SegmentW+:SegmentW]) + (SegmentW + 1)'(b[k*SegmentW+:SegmentW]);
+      carried = plain + 1'b1;
+      sum[k*SegmentW+:SegmentW] = carry ? carried[SegmentW-1:0] : plain[SegmentW-1:0];
+      carry = carry ? carried[SegmentW] : plain[SegmentW];
+    end
+    return sum;
+  endfunction
+
   // ring state
   logic [RingIdxW-1:0] rring_wr_q;
   logic [RingIdxW-1:0] rring_rd_q;
@@ -422,9 +442,49 @@ module ykp_ul_wr_cell
   logic record_ok;
   logic record_error;
 
+  // The ring registers are taken a cycle late, off the paths to the record address and the issue.
+  // The full test compares RRING_RD with the write index minus the ring size. That difference is
+  // formed a cycle ahead for each way the write index can move, and the way it moved picks one, so
+  // no sum follows the issue and RRING_RD still reaches the test in the second cycle after its write.
+  addr_t ring_base_q;
+  logic [RingIdxW-1:0] ring_size_q;
+  logic [RingIdxW-1:0] ring_mask_q;
+  logic [RingIdxW-1:0] full_kept_q;
+  logic [RingIdxW-1:0] full_issued_q;
+  logic [RingIdxW-1:0] full_rewound_q;
+  logic issued_q;
+  logic rewound_q;
+
   assign log2_clamped = (rring_log2 > RingLog2W'(RingLog2Max)) ? RingLog2W'(RingLog2Max) : rring_log2;
   assign ring_size = RingIdxW'(1) << log2_clamped;
-  assign ring_full = wr_slot_q - rring_rd_q == ring_size;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+      ring_mask_q <= '0;
+      full_kept_q <= '0;
+      full_issued_q <= '0;
+      full_rewound_q <= '0;
+      issued_q <= 1'b0;
+      rewound_q <= 1'b0;
+    end else begin
+      ring_base_q <= rring_base;
+      ring_size_q <= ring_size;
+      ring_mask_q <= ring_size - RingIdxW'(1);
+      full_kept_q <= wr_slot_q - ring_size_q;
+      full_issued_q <= wr_slot_q + RingIdxW'(1) - ring_size_q;
+      full_rewound_q <= rring_wr_q - ring_size_q;
+      issued_q <= rec_issue;
+      rewound_q <= rewind_fire;
+    end
+  end
+
+  always_comb begin
+    if (rewound_q) ring_full = rring_rd_q == full_rewound_q;
+    else if (issued_q) ring_full = rring_rd_q == full_issued_q;
+    else ring_full = rring_rd_q == full_kept_q;
+  end
 
   assign issue_slot = issue_q[SlotW-1:0];
   assign head_slot = head_q[SlotW-1:0];
@@ -440,8 +500,7 @@ module ykp_ul_wr_cell
   assign step_skip = issue_has && issue_lost && issue_limit;
   assign step_drop = issue_has && !issue_lost && ring_full && issue_limit && !produce_drop;
   assign rec_valid = issue_has && !issue_lost && !ring_full && issue_limit;
-  assign rec_addr = rring_base +
-      addr_t'({wr_slot_q & ~({RingIdxW{1'b1}} << log2_clamped), RecordShift'(0)});
+  assign rec_addr = add_address(ring_base_q, addr_t'({wr_slot_q & ring_mask_q, RecordShift'(0)}));
   assign rec_start = {issue_slot, 2'b00};
   assign rec_overflow = overflow_q[issue_slot] || overflow_pending_q;
 

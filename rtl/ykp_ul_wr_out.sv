@@ -142,7 +142,8 @@ module ykp_ul_wr_out
 
   assign head_valid = !burst_empty;
   assign head_cell = head.cell_id;
-  assign head_addr = split_q ? head.addr + addr_t'({first_beats, 4'd0}) : head.addr;
+  // the second piece of a split burst starts at the page boundary
+  assign head_addr = split_q ? {head.addr[AxiAddrW-1:12] + 1'b1, 8'd0, head.addr[3:0]} : head.addr;
   assign head_beats = split_q ? head.beats - first_beats : first_beats;
   assign head_start = split_q ? head.start + PtrW'(first_beats) : head.start;
   assign head_item_last = head.item_last && (split_q || whole);
