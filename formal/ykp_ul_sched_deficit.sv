@@ -9,6 +9,7 @@ module ykp_ul_sched_deficit
     input logic rst_n,
     input logic decide,
     input logic [NumCells-1:0] eligible,
+    input logic [NumCells-1:0] hold,
     input logic [NumCells-1:0][CostW-1:0] cost,
     input logic [NumCells-1:0][CellWeightW-1:0] weight
 );
@@ -19,6 +20,8 @@ module ykp_ul_sched_deficit
   localparam int unsigned WaitW = 8;
 
   logic grant;
+  logic stall;
+  logic decision;
   cell_t grant_cell;
   logic replenish;
   logic [NumCells-1:0][CreditW-1:0] credit;
@@ -32,9 +35,11 @@ module ykp_ul_sched_deficit
       .rst_n     (rst_n),
       .decide    (decide),
       .eligible  (eligible),
+      .hold      (hold),
       .cost      (cost),
       .weight    (weight),
       .grant     (grant),
+      .stall     (stall),
       .grant_cell(grant_cell),
       .replenish (replenish),
       .credit    (credit)
@@ -50,7 +55,11 @@ module ykp_ul_sched_deficit
   logic checking;
   assign checking = started_q && rst_n;
 
+  assign decision = decide && !stall;
+
   logic [NumCells-1:0] member_q;
+  logic [NumCells-1:0] kept_q;
+  logic [NumCells-1:0][CreditW-1:0] kept_credit_q;
   logic [NumCells-1:0][CreditW-1:0] last_quantum_q;
   logic [NumCells-1:0] cleared_q;
   logic [NumCells-1:0][WaitW-1:0] wait_q;
@@ -73,13 +82,17 @@ module ykp_ul_sched_deficit
         member_q[c] <= 1'b0;
         last_quantum_q[c] <= '0;
         cleared_q[c] <= 1'b0;
+        kept_q[c] <= 1'b0;
+        kept_credit_q[c] <= '0;
         wait_q[c] <= '0;
         joined_q[c] <= 1'b0;
         other_grants_q[c] <= '0;
       end else begin
-        cleared_q[c] <= decide && !eligible[c];
-        if (decide) begin
-          member_q[c] <= eligible[c];
+        cleared_q[c] <= decision && !eligible[c] && !(hold[c] && member_q[c]);
+        kept_q[c] <= decision && !eligible[c] && hold[c] && member_q[c];
+        kept_credit_q[c] <= credit[c];
+        if (decision) begin
+          member_q[c] <= eligible[c] || (hold[c] && member_q[c]);
           if (eligible[c] && ((eligible & ~member_q) != '0 || replenish)) begin
             last_quantum_q[c] <= quantum[c];
           end
@@ -102,6 +115,10 @@ module ykp_ul_sched_deficit
     assert property (@(posedge clk) !checking || credit[c] <= CreditW'(CreditMax));
     ap_cleared :
     assert property (@(posedge clk) !checking || !cleared_q[c] || credit[c] == '0);
+    ap_kept :
+    assert property (@(posedge clk) !checking || !kept_q[c] || credit[c] == kept_credit_q[c]);
+    ap_stall_kept :
+    assert property (@(posedge clk) !checking || !stall || (hold & member_q & ~eligible) != '0);
     ap_wait :
     assert property (@(posedge clk) !checking || wait_q[c] <= WaitW'(WaitMax));
     ap_join_wait :

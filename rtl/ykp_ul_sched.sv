@@ -30,6 +30,7 @@ module ykp_ul_sched
   note_t [NumCells-1:0] cell_note;
   logic [NumCells-1:0] note_accept;
   logic [NumCells-1:0] refilling;
+  logic [NumCells-1:0] hold;
   logic [NumCells-1:0] release_valid;
   logic [NumCells-1:0][DescSlotW-1:0] release_slot;
 
@@ -43,10 +44,13 @@ module ykp_ul_sched
   cell_t [1:0] answer_cell_q;
 
   // arbiter and item register
+  logic [NumCells-1:0] eligible_q;
   logic [NumCells-1:0] abort_q;
+  logic [NumCells-1:0][CellWeightW-1:0] weight_q;
   logic [NumCells-1:0] abort_rise;
   logic decide;
   logic grant;
+  logic stall;
   cell_t grant_cell;
   logic replenish;
   logic [NumCells-1:0][CreditW-1:0] credit;
@@ -107,6 +111,7 @@ module ykp_ul_sched
         .note            (cell_note[c]),
         .note_accept     (note_accept[c]),
         .refilling       (refilling[c]),
+        .hold            (hold[c]),
         .release_valid   (release_valid[c]),
         .release_slot    (release_slot[c]),
         .busy            (ctl.sched_busy[c])
@@ -148,13 +153,21 @@ module ykp_ul_sched
 
   // no decision while a cell is still looking up its next item, which would otherwise count as
   // not eligible and lose its place in the round
-  assign decide = !out_valid_q && refilling == '0 && abort_rise == '0;
+  assign decide = !out_valid_q && refilling == '0 && abort_rise == '0 && eligible_q == eligible;
 
-  // The arbiter sees an abort one cycle late, off the path from the port to the credits, and
-  // takes no decision in the cycle an abort rises.
+  // The arbiter works on the eligible cells, the aborts and the weights of the previous cycle, off
+  // the paths from the sequencers and the ports to the credits. It takes no decision in a cycle in
+  // which the eligible cells differ from those it sees or an abort rises.
   always_ff @(posedge clk) begin
-    if (!rst_n) abort_q <= '0;
-    else abort_q <= ctl.abort;
+    if (!rst_n) begin
+      eligible_q <= '0;
+      abort_q <= '0;
+      weight_q <= '0;
+    end else begin
+      eligible_q <= eligible;
+      abort_q <= ctl.abort;
+      weight_q <= ctl.weight;
+    end
   end
 
   assign abort_rise = ctl.abort & ~abort_q;
@@ -168,10 +181,12 @@ module ykp_ul_sched
       .clk       (clk),
       .rst_n     (rst_n),
       .decide    (decide),
-      .eligible  (eligible),
+      .eligible  (eligible_q),
+      .hold      (hold),
       .cost      (cost),
-      .weight    (ctl.weight),
+      .weight    (weight_q),
       .grant     (grant),
+      .stall     (stall),
       .grant_cell(grant_cell),
       .replenish (replenish),
       .credit    (credit)

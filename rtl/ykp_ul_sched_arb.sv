@@ -9,9 +9,11 @@ module ykp_ul_sched_arb
     input logic rst_n,
     input logic decide,
     input logic [NumCells-1:0] eligible,
+    input logic [NumCells-1:0] hold,
     input logic [NumCells-1:0][CostW-1:0] cost,
     input logic [NumCells-1:0][CellWeightW-1:0] weight,
     output logic grant,
+    output logic stall,
     output cell_t grant_cell,
     output logic replenish,
     output logic [NumCells-1:0][CreditW-1:0] credit
@@ -23,7 +25,9 @@ module ykp_ul_sched_arb
   logic [NumCells-1:0] restart;
   logic [NumCells-1:0] can_pay;
   logic [NumCells-1:0] candidate;
+  logic [NumCells-1:0] kept;
   logic new_round;
+  logic decision;
   cell_t last_q;
 
   // sums and compares for both starting credits
@@ -55,9 +59,14 @@ module ykp_ul_sched_arb
     assign can_pay[c] = restart[c] ? quantum_pays[c] : credit_pays[c];
   end
 
+  // A member that is between two of its items keeps its place and credit. No round is added while
+  // it is away, so a decision that would only add quanta waits for it.
+  assign kept = hold & member_q & ~eligible;
   assign candidate = eligible & can_pay;
   assign grant = decide && candidate != '0;
-  assign replenish = decide && eligible != '0 && candidate == '0;
+  assign stall = decide && candidate == '0 && kept != '0;
+  assign decision = decide && !stall;
+  assign replenish = decision && eligible != '0 && candidate == '0;
 
   // interleave the cells that can pay
   always_comb begin
@@ -67,9 +76,10 @@ module ykp_ul_sched_arb
 
   always_comb begin
     credit_d = credit;
-    if (decide) begin
+    if (decision) begin
       for (int c = 0; c < NumCells; c++) begin
-        if (!eligible[c]) credit_d[c] = '0;
+        if (kept[c]) credit_d[c] = credit[c];
+        else if (!eligible[c]) credit_d[c] = '0;
         else if (grant && grant_cell == cell_t'(c))
           credit_d[c] = restart[c] ? quantum_paid[c] : credit_paid[c];
         else if (replenish) credit_d[c] = restart[c] ? quantum_added[c] : credit_added[c];
@@ -85,7 +95,7 @@ module ykp_ul_sched_arb
       last_q   <= cell_t'(1);
     end else begin
       credit <= credit_d;
-      if (decide) member_q <= eligible;
+      if (decision) member_q <= eligible | kept;
       if (grant) last_q <= grant_cell;
     end
   end

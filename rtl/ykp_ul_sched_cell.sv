@@ -43,6 +43,7 @@ module ykp_ul_sched_cell
     input  logic  note_accept,
 
     output logic                 refilling,
+    output logic                 hold,
     output logic                 release_valid,
     output logic [DescSlotW-1:0] release_slot,
     output logic                 busy
@@ -306,5 +307,35 @@ module ykp_ul_sched_cell
 
   // a candidate is on its way, so the arbiter holds its decision for a few cycles
   assign refilling = !abort && (state_q == CellStart || state_q == CellReq || state_q == CellWait);
+
+  // Between two descriptors the cell keeps its place in the round while its next descriptor is held
+  // or handed over. The wait is cut at HoldCycles, because a summary note that the writer does not
+  // take would otherwise hold back the other cell. The flag is registered, off the arbiter's path,
+  // and lags the state by a cycle. A cell reaches summary with its last item in the item register,
+  // when no decision is taken, or after a skip note, when it was not eligible anyway, and it leaves
+  // summary through start, when no decision is taken either.
+  localparam int unsigned HoldCycles = 32;
+  localparam int unsigned HoldCountW = $clog2(HoldCycles + 1);
+
+  logic between;
+  logic hold_q;
+  logic [HoldCountW-1:0] hold_count_q;
+
+  assign between = (state_q == CellSummary || state_q == CellDescErr) && (count_q == 2'd2 || push)
+      && !abort;
+  assign hold = hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      hold_count_q <= '0;
+    end else if (!between) begin
+      hold_q <= 1'b0;
+      hold_count_q <= '0;
+    end else begin
+      hold_q <= hold_count_q != HoldCountW'(HoldCycles);
+      if (hold_count_q != HoldCountW'(HoldCycles)) hold_count_q <= hold_count_q + 1'b1;
+    end
+  end
 
 endmodule

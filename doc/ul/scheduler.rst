@@ -46,20 +46,25 @@ The two sequencers share the lookup port. A lookup is registered before it reach
 Arbitration
 -----------
 
-The arbiter is an interleaved deficit-weighted round robin. An item costs its number of resource blocks, 1 to 100, and a cell's quantum is 100 times its ``WEIGHT`` (a weight of 0 counts as 1). A cell is eligible when its sequencer holds an item candidate, ``ctl.abort`` of the cell was low in the previous cycle and its budget has not run out.
+The arbiter is an interleaved deficit-weighted round robin. An item costs its number of resource blocks, 1 to 100, and a cell's quantum is 100 times its ``WEIGHT`` (a weight of 0 counts as 1). A cell is eligible when its sequencer holds an item candidate, ``ctl.abort`` of the cell was low in the previous cycle and its budget has not run out. A cell that was eligible at the last decision is a member of the round.
 
-A decision is taken in a cycle where the item register is empty, neither sequencer is in start, lookup or wait, and no ``ctl.abort`` bit rises. The second condition keeps a cell that is only fetching its next candidate from counting as not eligible, which would cost it its place in the round. It delays a decision by at most five cycles. The third keeps the abort input off the path to the credits, because the arbiter sees an abort one cycle late. In a decision cycle:
+A cell is held while its head is in summary or error and its next descriptor is held or is handed over, for at most 32 cycles. A held member keeps its place and its credit, so that the cell does not start a new round each time it moves from one descriptor to the next. The limit keeps a summary note that the writer does not take from holding back the other cell for longer.
 
-1. Every cell that is not eligible has its credit set to zero.
-2. When a cell is eligible but was not eligible in the previous decision cycle, it joins, and a new round starts: every eligible cell has its credit set to its quantum.
+The arbiter works on registered copies of the eligible cells, the aborts and the weights, so ``WEIGHT`` is seen one cycle after the register changes. A decision is taken in a cycle where the item register is empty, neither sequencer is in start, lookup or wait, no ``ctl.abort`` bit rises and the eligible cells are the same as in the previous cycle. The second condition keeps a cell that is only fetching its next candidate from counting as not eligible, which would cost it its place in the round. It delays a decision by at most five cycles. The third and fourth keep the abort input and the sequencers off the path to the credits, and the fourth delays a decision by one cycle after the eligible cells change. In a decision cycle:
+
+1. A held member keeps its credit and stays a member. Every other cell that is not eligible has its credit set to zero and leaves the round.
+2. When a cell is eligible but not a member, it joins, and a new round starts: every eligible cell has its credit set to its quantum.
 3. If one or more eligible cells have credit of at least the cost of their candidate, one of them is granted and pays the cost. When both can pay, the cell not granted last wins.
-4. Otherwise every eligible cell adds its quantum and nothing is granted in that cycle.
+4. Otherwise, if a held member is away, nothing changes in that cycle, and the decision waits for it to return or to stop being held.
+5. Otherwise every eligible cell adds its quantum and nothing is granted in that cycle.
 
-Credit never falls below zero and never exceeds the last quantum set or added plus 99, at most 1,599. A cell that joins waits for at most one item of the other cell, because a join gives both cells their quantum, every quantum covers any item, and rule 3 alternates while both can pay. With equal weights the cells alternate item by item. With unequal weights they alternate while both have credit, and the cell with the larger weight then takes the rest of its quantum.
+Credit never falls below zero and never exceeds the last quantum set or added plus 99, at most 1,599. A cell that joins waits for at most one item of the other cell, because a join gives both cells their quantum, every quantum covers any item, and rule 3 alternates while both can pay. With equal weights the cells alternate item by item. With unequal weights they alternate while both have credit, and the cell with the larger weight then takes the rest of its quantum. While one cell is held, the other goes on spending its own credit, so an equal-weight cell can be granted twice in a row across the other cell's descriptor boundary.
 
-Note that a cell is not eligible between the last item of one descriptor and the first of the next, because the summary note must be taken first. When it returns it joins, and a new round starts. With unequal weights the heavier cell therefore loses up to one quantum of the lighter cell at each of its own descriptor boundaries. With equal weights the order is the same as without the boundary.
+The unit testbench of the host and the scheduler (``dv/unit/ul_ctl``, the Makefile's unit rule ``unit_ul_ctl``) posts eight descriptors of 16 allocations of 10 resource blocks for each cell at weights 1 and 3 and counts the resource blocks issued until one cell reaches 1,500. It requires the heavier cell to have at least twice the lighter cell's count and the lighter cell at least 300. Seeds 1 to 5 gave 500 and 1,500, exactly the shares of the weights.
 
-The credit bounds, the zero credit of a cell that was not eligible, the wait of a joining cell and the rule that only an eligible cell is granted are proved by SymbiYosys on the arbiter alone (``formal/ykp_ul_sched_deficit.sby``), with a resource block unit of 4 in place of 100, costs of 1 to 4 and all weights 0 to 15. The engine is abc pdr and the proof is unbounded. The same properties, apart from the unit, are concurrent assertions in ``ykp_ul_sched_chk``.
+A cell whose next descriptor is neither held nor handed over, or whose entry is a skip note, is not eligible and leaves the round, as in any deficit round robin. A cell held longer than 32 cycles leaves it as well and joins again when it returns.
+
+The credit bounds, the zero credit of a cell that was neither eligible nor held, the credit kept by a held member, the wait of a joining cell, the rule that rule 4 applies only while a held member is away and the rule that only an eligible cell is granted are proved by SymbiYosys on the arbiter alone (``formal/ykp_ul_sched_deficit.sby``), with a resource block unit of 4 in place of 100, costs of 1 to 4, all weights 0 to 15 and any pattern of held cells. The engine is abc pdr and the proof is unbounded. The wait is counted in decisions that are not skipped by rule 4. The same properties, apart from the unit and rule 4, are concurrent assertions in ``ykp_ul_sched_chk``.
 
 Budget and expiry
 -----------------

@@ -24,7 +24,9 @@ module ykp_ul_sched_chk
     input cell_t out_cell,
 
     input logic decide,
+    input logic stall,
     input logic [NumCells-1:0] eligible,
+    input logic [NumCells-1:0] hold,
     input logic [NumCells-1:0] member,
     input logic grant,
     input cell_t grant_cell,
@@ -42,6 +44,8 @@ module ykp_ul_sched_chk
   logic [NumCells-1:0] joined_q;
   logic [NumCells-1:0][CreditW-1:0] last_quantum_q;
   logic [NumCells-1:0] cleared_q;
+  logic [NumCells-1:0] kept_q;
+  logic [NumCells-1:0][CreditW-1:0] kept_credit_q;
   logic [NumCells-1:0][1:0] other_grants_q;
 
   assign note_take = note_valid && note_ready;
@@ -139,9 +143,13 @@ module ykp_ul_sched_chk
       if (!rst_n) begin
         last_quantum_q[c] <= '0;
         cleared_q[c] <= 1'b0;
+        kept_q[c] <= 1'b0;
+        kept_credit_q[c] <= '0;
       end else begin
-        cleared_q[c] <= decide && !eligible[c];
-        if (decide && eligible[c] && ((eligible & ~member) != '0 || replenish)) begin
+        cleared_q[c] <= decide && !stall && !eligible[c] && !(hold[c] && member[c]);
+        kept_q[c] <= decide && !stall && !eligible[c] && hold[c] && member[c];
+        kept_credit_q[c] <= credit[c];
+        if (decide && !stall && eligible[c] && ((eligible & ~member) != '0 || replenish)) begin
           last_quantum_q[c] <= quantum;
         end
       end
@@ -154,6 +162,10 @@ module ykp_ul_sched_chk
     ap_credit_cleared :
     assert property (@(posedge clk) disable iff (!rst_n) cleared_q[c] |-> credit[c] == '0);
 
+    // a member between two of its items keeps its credit
+    ap_credit_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) kept_q[c] |-> credit[c] == kept_credit_q[c]);
+
     ap_credit_max :
     assert property (@(posedge clk) disable iff (!rst_n) credit[c] <= CreditW'(CreditMax));
 
@@ -162,7 +174,7 @@ module ykp_ul_sched_chk
       if (!rst_n) begin
         joined_q[c] <= 1'b0;
         other_grants_q[c] <= '0;
-      end else if (decide) begin
+      end else if (decide && !stall) begin
         if (!eligible[c] || (grant && grant_cell == cell_t'(c))) begin
           joined_q[c] <= 1'b0;
           other_grants_q[c] <= '0;
@@ -203,11 +215,13 @@ bind ykp_ul_sched ykp_ul_sched_chk #(
     .out_valid      (out_valid_q),
     .out_cell       (out_cell),
     .decide         (decide),
+    .stall          (stall),
     .eligible       (eligible),
+    .hold           (hold),
     .member         (u_arb.member_q),
     .grant          (grant),
     .grant_cell     (grant_cell),
     .replenish      (replenish),
-    .weight         (ctl.weight),
+    .weight         (weight_q),
     .credit         (credit)
 );
