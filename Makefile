@@ -39,7 +39,7 @@ elab:
 RESULTS := $(BUILD)/results
 JOBS ?= $(shell nproc)
 UNIT_TESTS := rootgen fft_core ifft2 decim
-UL_UNIT_TESTS := ul_ref ul_chest ul_mmse ul_eq ul_rd ul_wr
+UL_UNIT_TESTS := ul_ref ul_chest ul_mmse ul_eq ul_rd ul_wr ul_ctl
 TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_root long_two_ues long_straddle \
 	long_ncs0_two_reps two_cells long_desc_errors long_antenna_levels long_three_occasions \
 	ring_full queue_full err_desc err_axi err_lanes err_stall err_sparse err_reset err_overlap \
@@ -80,9 +80,12 @@ define record
 	else touch $(RESULTS)/$(1).fail; echo "fail $(1) (log $(RESULTS)/$(1).log)"; fi
 endef
 
+# the module that starts from a random state, where it is not the unit's own name
+UNIT_STATE_ul_ctl := ykp_ul_sched
+
 $(RESULTS)/unit_%.run:
 	$(call record,unit_$*,UNIT_OUT=$(BUILD)/unit UNIT_ASSERT_LINE='$(sim_assert_line)' dv/unit/run_unit.sh $* $(SEED) -- \
-		$(call sim_unit,files.f,ykp_$*_tb,$(SEED),ykp_$*,+items=items.txt +bins=bins.hex))
+		$(call sim_unit,files.f,ykp_$*_tb,$(SEED),$(or $(UNIT_STATE_$*),ykp_$*),+items=items.txt +bins=bins.hex))
 
 $(RESULTS)/top_%.run:
 	$(call record,top_$*,$(PYTHON) dv/run_case.py $* --seed $(SEED) --sim-cmd "$(TOP_SIM)")

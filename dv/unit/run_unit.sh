@@ -7,7 +7,7 @@
 # UNIT_ASSERT_LINE is an extended regular expression for the simulator's failed-assertion line.
 set -euo pipefail
 
-unit=${1:?unit name: rootgen, fft_core, ifft2, decim, ul_ref, ul_chest, ul_mmse, ul_eq, ul_rd or ul_wr}
+unit=${1:?unit name: rootgen, fft_core, ifft2, decim, ul_ref, ul_chest, ul_mmse, ul_eq, ul_rd, ul_wr or ul_ctl}
 shift
 seed=1
 if [[ $# -gt 0 && $1 != -- ]]; then
@@ -33,9 +33,11 @@ out=${UNIT_OUT:-$repo/build/unit}/$unit-$label-$seed
 rm -rf "$out"
 mkdir -p "$out"
 
-# vectors and expected values
-# shellcheck disable=SC2086
-python3 "$bench/gen_$unit.py" "$out" --seed "$seed" ${UNIT_GEN_ARGS:-}
+# vectors and expected values, for a bench that reads them
+if [[ -f $bench/gen_$unit.py ]]; then
+  # shellcheck disable=SC2086
+  python3 "$bench/gen_$unit.py" "$out" --seed "$seed" ${UNIT_GEN_ARGS:-}
+fi
 
 # sources: package, the unit's modules by name, their bound checkers, the bench
 sources=("$repo"/rtl/ykp_pkg.sv)
