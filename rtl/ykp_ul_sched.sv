@@ -251,6 +251,6 @@ module ykp_ul_sched
   assign desc.release_slot  = release_slot_q;
 
   logic unused_arb;
-  assign unused_arb = ^{replenish, credit};
+  assign unused_arb = ^{replenish, stall, credit};
 
 endmodule
