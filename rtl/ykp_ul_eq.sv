@@ -138,7 +138,7 @@ module ykp_ul_eq
 
   assign first_beat = at_start_q;
 
-  // The phase sums are split in halves with both carries into the upper half, because a ripple
+  // the phase sums are split in halves with both carries into the upper half, because a ripple
   // over all 24 bits behind the phase select does not meet the clock.
   localparam int unsigned AngleLowW = AngleW / 2;
   localparam int unsigned AngleHighW = AngleW - AngleLowW;
@@ -175,7 +175,7 @@ module ykp_ul_eq
   )) + 32'(symbol_q)));
   assign offset = row + ByteOffsetW'(192 * 32'(chunk_q));
 
-  // The burst addresses are added a cycle after the reservation, off the offset multiplier's path.
+  // the burst addresses are added a cycle after the reservation, off the offset multiplier's path.
   // The place is read out no earlier than Latency cycles later.
   logic addr_valid_q;
   logic [PlaceW-1:0] addr_place_q;

@@ -128,7 +128,7 @@ module ykp_ul_eq_layer
     acc_q_q  <= {high_q_q + HighW'(low_q_q[LowW]), low_q_q[LowW-1:0]};
   end
 
-  // Exponent shift to q14 with two guard bits. Rounding half up is the truncated shift plus the
+  // exponent shift to q14 with two guard bits. Rounding half up is the truncated shift plus the
   // first bit shifted out, added in the next cycle on the 18 bits that survive saturation.
   typedef struct packed {
     logic fits;

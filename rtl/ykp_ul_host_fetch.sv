@@ -298,7 +298,7 @@ module ykp_ul_host_fetch
       end
     end
 
-    // Entry address kept ready ahead of the request, over two cycles to keep the mask off the
+    // entry address kept ready ahead of the request, over two cycles to keep the mask off the
     // adder. A new cons_q is used no earlier than two cycles later, after the hand and idle states.
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -97,7 +97,7 @@ module ykp_ul_rd_gen
     end
   end
 
-  // Address sums in carry-select segments, because a ripple over all 40 bits does not meet the
+  // address sums in carry-select segments, because a ripple over all 40 bits does not meet the
   // clock.
   localparam int unsigned SegmentW = 10;
   localparam int unsigned Segments = AxiAddrW / SegmentW;
@@ -170,7 +170,7 @@ module ykp_ul_rd_gen
   assign queue_pop = !walk_valid && queue_valid_q[0] && !abort[queue_q[0].cell_id];
   assign walk_load = queue_pop;
 
-  // The row addresses take three cycles after the load, the offsets, then the low bits of the sum
+  // the row addresses take three cycles after the load, the offsets, then the low bits of the sum
   // with the grid address and then its high bits. The first read of an item waits for them.
   assign data_row = {
     walk_q.grid_addr[AxiAddrW-1:ProductW] + HighW'(data_low_q[ProductW]), data_low_q[ProductW-1:0]
@@ -273,7 +273,7 @@ module ykp_ul_rd_gen
   logic piece_final;
   logic cur_free;
 
-  // The split of the next piece is kept in registers. A piece that ends at a page boundary leaves
+  // the split of the next piece is kept in registers. A piece that ends at a page boundary leaves
   // at most 47 beats, which always fit the next page.
   assign page_room = 6'(PageBeatsW'(PageBytes / AxiStrbW) - PageBeatsW'(cur_addr_q[11:4]));
   assign read_room = PageBeatsW'(PageBytes / AxiStrbW) - PageBeatsW'(read_addr[11:4]);

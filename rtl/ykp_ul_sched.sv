@@ -155,7 +155,7 @@ module ykp_ul_sched
   // not eligible and lose its place in the round
   assign decide = !out_valid_q && refilling == '0 && abort_rise == '0 && eligible_q == eligible;
 
-  // The arbiter works on the eligible cells, the aborts and the weights of the previous cycle, off
+  // the arbiter works on the eligible cells, the aborts and the weights of the previous cycle, off
   // the paths from the sequencers and the ports to the credits. It takes no decision in a cycle in
   // which the eligible cells differ from those it sees or an abort rises.
   always_ff @(posedge clk) begin

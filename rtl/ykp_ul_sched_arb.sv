@@ -41,8 +41,7 @@ module ykp_ul_sched_arb
   // a cell that joins starts a new round with every eligible cell at its quantum
   assign new_round = (eligible & ~member_q) != '0;
 
-  // eligible and the abort behind it arrive late, so everything that does not depend on them is
-  // computed for both starting credits and only selected by them
+  // credit per cell
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     logic [CellWeightW-1:0] weight_used;
     assign weight_used = (weight[c] == '0) ? CellWeightW'(1) : weight[c];
@@ -59,7 +58,7 @@ module ykp_ul_sched_arb
     assign can_pay[c] = restart[c] ? quantum_pays[c] : credit_pays[c];
   end
 
-  // A member that is between two of its items keeps its place and credit. No round is added while
+  // a member that is between two of its items keeps its place and credit. No round is added while
   // it is away, so a decision that would only add quanta waits for it.
   assign kept = hold & member_q & ~eligible;
   assign candidate = eligible & can_pay;

@@ -308,12 +308,10 @@ module ykp_ul_sched_cell
   // a candidate is on its way, so the arbiter holds its decision for a few cycles
   assign refilling = !abort && (state_q == CellStart || state_q == CellReq || state_q == CellWait);
 
-  // Between two descriptors the cell keeps its place in the round while its next descriptor is held
-  // or handed over. The wait is cut at HoldCycles, because a summary note that the writer does not
-  // take would otherwise hold back the other cell. The flag is registered, off the arbiter's path,
-  // and lags the state by a cycle. A cell reaches summary with its last item in the item register,
-  // when no decision is taken, or after a skip note, when it was not eligible anyway, and it leaves
-  // summary through start, when no decision is taken either.
+  // between two descriptors the cell keeps its place while its next descriptor is held or handed
+  // over, for at most HoldCycles, so that a summary note the writer does not take cannot hold back
+  // the other cell for longer. The flag is registered. In the cycle it lags the state, a decision
+  // either cannot be taken or finds the cell not eligible anyway.
   localparam int unsigned HoldCycles = 32;
   localparam int unsigned HoldCountW = $clog2(HoldCycles + 1);
 

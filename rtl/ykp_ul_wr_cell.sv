@@ -397,7 +397,7 @@ module ykp_ul_wr_cell
     end
   end
 
-  // Address sum in carry-select segments, because a ripple over all 40 bits does not meet the
+  // address sum in carry-select segments, because a ripple over all 40 bits does not meet the
   // clock.
   localparam int unsigned SegmentW = 10;
   localparam int unsigned Segments = AxiAddrW / SegmentW;
@@ -442,7 +442,7 @@ module ykp_ul_wr_cell
   logic record_ok;
   logic record_error;
 
-  // The ring registers are taken a cycle late, off the paths to the record address and the issue.
+  // the ring registers are taken a cycle late, off the paths to the record address and the issue.
   // The full test compares RRING_RD with the write index minus the ring size. That difference is
   // formed a cycle ahead for each way the write index can move, and the way it moved picks one, so
   // no sum follows the issue and RRING_RD still reaches the test in the second cycle after its write.
