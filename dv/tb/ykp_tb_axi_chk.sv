@@ -196,6 +196,7 @@ module ykp_tb_axi_chk #(
 
   // wlast exactly on the last beat of the burst's awlen
   int unsigned aw_lengths[$];
+  int unsigned w_ahead;
   int unsigned w_expected;
   int unsigned read_lengths[2][$];
   int unsigned r_beat[2];
@@ -203,6 +204,7 @@ module ykp_tb_axi_chk #(
   always @(posedge clk) begin
     if (!rst_n || FixedLengths) begin
       aw_lengths.delete();
+      w_ahead = 0;
       read_lengths[0].delete();
       read_lengths[1].delete();
       r_beat[0] = 0;
@@ -221,8 +223,16 @@ module ykp_tb_axi_chk #(
           check_fail($sformatf("W: beat %0d beyond awlen %0d", w_beat, w_expected));
         end
       end
-      if (awvalid && awready) aw_lengths.push_back(int'(awlen));
-      if (wvalid && wready && wlast && aw_lengths.size() != 0) void'(aw_lengths.pop_front());
+      // a burst's data may end while its address still waits for awready; that address is then
+      // not queued when it is taken
+      if (awvalid && awready) begin
+        if (w_ahead != 0) w_ahead--;
+        else aw_lengths.push_back(int'(awlen));
+      end
+      if (wvalid && wready && wlast) begin
+        if (aw_lengths.size() != 0) void'(aw_lengths.pop_front());
+        else w_ahead++;
+      end
       if (rvalid && rready) begin
         if (read_lengths[rid].size() == 0) begin
           check_fail($sformatf("R: beat of ID %0d with no read outstanding", rid));
