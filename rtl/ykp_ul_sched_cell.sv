@@ -6,6 +6,7 @@ module ykp_ul_sched_cell
     input logic clk,
     input logic rst_n,
     input logic abort,
+    input logic abort_held,
     input logic [BudgetW-1:0] budget,
 
     // descriptors from the host
@@ -42,6 +43,7 @@ module ykp_ul_sched_cell
     input  logic  note_accept,
 
     output logic                 refilling,
+    output logic                 hold,
     output logic                 release_valid,
     output logic [DescSlotW-1:0] release_slot,
     output logic                 busy
@@ -135,7 +137,7 @@ module ykp_ul_sched_cell
 
   // entries of the current descriptor
   assign skip_note = state_q == CellCand && !abort && (cand_invalid_q || expired);
-  assign eligible = state_q == CellCand && !abort && !cand_invalid_q && !expired;
+  assign eligible = state_q == CellCand && !abort_held && !cand_invalid_q && !expired;
   assign last_item = slot_q && alloc_q == AllocW'(head.alloc_count - 1'b1);
   assign advance = grant || (skip_note && note_accept);
   assign pop = head_done && note_accept;
@@ -305,5 +307,33 @@ module ykp_ul_sched_cell
 
   // a candidate is on its way, so the arbiter holds its decision for a few cycles
   assign refilling = !abort && (state_q == CellStart || state_q == CellReq || state_q == CellWait);
+
+  // between two descriptors the cell keeps its place while its next descriptor is held or handed
+  // over, for at most HoldCycles, so that a summary note the writer does not take cannot hold back
+  // the other cell for longer. The flag is registered. In the cycle it lags the state, a decision
+  // either cannot be taken or finds the cell not eligible anyway.
+  localparam int unsigned HoldCycles = 32;
+  localparam int unsigned HoldCountW = $clog2(HoldCycles + 1);
+
+  logic between;
+  logic hold_q;
+  logic [HoldCountW-1:0] hold_count_q;
+
+  assign between = (state_q == CellSummary || state_q == CellDescErr) && (count_q == 2'd2 || push)
+      && !abort;
+  assign hold = hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      hold_count_q <= '0;
+    end else if (!between) begin
+      hold_q <= 1'b0;
+      hold_count_q <= '0;
+    end else begin
+      hold_q <= hold_count_q != HoldCountW'(HoldCycles);
+      if (hold_count_q != HoldCountW'(HoldCycles)) hold_count_q <= hold_count_q + 1'b1;
+    end
+  end
 
 endmodule
