@@ -26,7 +26,6 @@ module ykp_ul_rd_gen
     output logic [NumCells-1:0] busy
 );
 
-  localparam int unsigned QueueDepth = 2;
   localparam int unsigned ChunkBytes = ChunkSubcarriers * AxiStrbW;
   localparam int unsigned RbBytes = RbSubcarriers * AxiStrbW;
   localparam int unsigned PageBeatsW = 9;
@@ -57,43 +56,25 @@ module ykp_ul_rd_gen
     new_item.num_rb = item.num_rb;
   end
 
-  // item queue
-  logic [QueueDepth-1:0] queue_valid_q;
-  read_item_t [QueueDepth-1:0] queue_q;
+  // item queue, one deep, so that a cell that joins finds at most one item of the other cell
+  // granted ahead of its own besides the one being read
+  logic queue_valid_q;
+  read_item_t queue_q;
   logic queue_pop;
-  logic [QueueDepth-1:0] queue_keep;
+  logic queue_keep;
   logic push_keep;
 
-  assign item_ready = !queue_valid_q[QueueDepth-1];
-  assign queue_keep[0] = queue_valid_q[0] && !abort[queue_q[0].cell_id] && !queue_pop;
-  assign queue_keep[1] = queue_valid_q[1] && !abort[queue_q[1].cell_id];
+  assign item_ready = !queue_valid_q;
+  assign queue_keep = queue_valid_q && !abort[queue_q.cell_id] && !queue_pop;
   assign push_keep = item_valid && item_fire && !abort[item.cell_id];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_valid_q <= '0;
+      queue_valid_q <= 1'b0;
       queue_q <= '0;
     end else begin
-      queue_valid_q <= '0;
-      if (queue_keep[0]) begin
-        queue_valid_q[0] <= 1'b1;
-        if (queue_keep[1]) begin
-          queue_valid_q[1] <= 1'b1;
-        end else if (push_keep) begin
-          queue_valid_q[1] <= 1'b1;
-          queue_q[1] <= new_item;
-        end
-      end else if (queue_keep[1]) begin
-        queue_valid_q[0] <= 1'b1;
-        queue_q[0] <= queue_q[1];
-        if (push_keep) begin
-          queue_valid_q[1] <= 1'b1;
-          queue_q[1] <= new_item;
-        end
-      end else if (push_keep) begin
-        queue_valid_q[0] <= 1'b1;
-        queue_q[0] <= new_item;
-      end
+      queue_valid_q <= queue_keep || push_keep;
+      if (push_keep) queue_q <= new_item;
     end
   end
 
@@ -167,7 +148,7 @@ module ykp_ul_rd_gen
   assign read_addr = dmrs_turn ? dmrs_addr_q : data_addr_q;
   assign read_beats = chunk_length(walk_q.num_rb, dmrs_turn ? dmrs_chunk_q : data_chunk_q);
 
-  assign queue_pop = !walk_valid && queue_valid_q[0] && !abort[queue_q[0].cell_id];
+  assign queue_pop = !walk_valid && queue_valid_q && !abort[queue_q.cell_id];
   assign walk_load = queue_pop;
 
   // the row addresses take three cycles after the load, the offsets, then the low bits of the sum
@@ -196,7 +177,7 @@ module ykp_ul_rd_gen
       data_step_q <= '0;
     end else if (walk_load) begin
       walk_state_q <= WalkOffset;
-      walk_q <= queue_q[0];
+      walk_q <= queue_q;
     end else if (walk_valid && abort[walk_q.cell_id]) begin
       walk_state_q <= WalkIdle;
     end else if (walk_state_q == WalkOffset) begin
@@ -327,8 +308,7 @@ module ykp_ul_rd_gen
 
   // work held per cell_id
   for (genvar c = 0; c < NumCells; c++) begin : g_busy
-    assign busy[c] = (queue_valid_q[0] && queue_q[0].cell_id == cell_t'(c)) ||
-        (queue_valid_q[1] && queue_q[1].cell_id == cell_t'(c)) ||
+    assign busy[c] = (queue_valid_q && queue_q.cell_id == cell_t'(c)) ||
         (walk_valid && walk_q.cell_id == cell_t'(c)) || (cur_valid_q && cur_cell_q == cell_t'(c));
   end
 

@@ -6,7 +6,7 @@ The grid reader (``ykp_ul_rd``) owns the AXI4 read channel. It reads the resourc
 Read order
 ----------
 
-Items are taken from ``ykp_ul_item_if`` into a queue of two when they fire. When the walk loads an item, the row addresses of its DMRS symbol and first data symbol are computed in three cycles (the symbol and resource block offsets, the low 28 bits of their sum with the grid address, then the high bits), so the walk itself needs only additions. These and the other address sums are split into short carry segments to meet the clock. Every read covers one chunk of one symbol: chunk c starts at subcarrier 48c of the allocation and has ``chunk_length`` beats (48, or the remainder of the last chunk). Its address is grid address + symbol × stride + 16 × (12 × first resource block + 48c).
+Items are taken from ``ykp_ul_item_if`` into a queue of one when they fire, and the reader is ready for the next item once the walk has loaded the queued one. A deeper queue would let items of one cell that are granted but not yet read delay a cell that joins by more than one item. When the walk loads an item, the row addresses of its DMRS symbol and first data symbol are computed in three cycles (the symbol and resource block offsets, the low 28 bits of their sum with the grid address, then the high bits), so the walk itself needs only additions. These and the other address sums are split into short carry segments to meet the clock. Every read covers one chunk of one symbol: chunk c starts at subcarrier 48c of the allocation and has ``chunk_length`` beats (48, or the remainder of the last chunk). Its address is grid address + symbol × stride + 16 × (12 × first resource block + 48c).
 
 The reads of an item with C chunks are issued in this order:
 
