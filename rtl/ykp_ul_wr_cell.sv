@@ -502,7 +502,8 @@ module ykp_ul_wr_cell
   assign rec_valid = issue_has && !issue_lost && !ring_full && issue_limit;
   assign rec_addr = add_address(ring_base_q, addr_t'({wr_slot_q & ring_mask_q, RecordShift'(0)}));
   assign rec_start = {issue_slot, 2'b00};
-  assign rec_overflow = overflow_q[issue_slot] || overflow_pending_q;
+  // a record issued in the cycle of a drop is the next one written, so it takes the flag at once
+  assign rec_overflow = overflow_q[issue_slot] || overflow_pending_q || produce_drop;
 
   assign record_ok = b_record && !b_error;
   assign record_error = b_record && b_error;
@@ -553,7 +554,7 @@ module ykp_ul_wr_cell
       rec_pending_q <= rec_pending_q + (QueueCountW + 1)'(rec_issue) - (QueueCountW + 1)'(b_record);
 
       // overflow flag for the next record written
-      if (produce_drop || step_drop || (record_error && overflow_q[b_slot])) begin
+      if ((produce_drop && !rec_issue) || step_drop || (record_error && overflow_q[b_slot])) begin
         overflow_pending_q <= 1'b1;
       end else if (rec_issue) begin
         overflow_pending_q <= 1'b0;

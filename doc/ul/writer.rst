@@ -52,7 +52,7 @@ Every record produced takes the cell's next sequence number. A record is assembl
 Report queue and ring
 ---------------------
 
-The report queue counts records produced and not yet written for the first time. A record produced while it holds eight is dropped. A record that finds the ring full when it is next to be written is dropped there. Each drop raises ``dropped`` and sets the overflow flag of the next record written for the cell. The ring is full when the next write index minus ``RRING_RD`` equals the ring size. ``RRING_RD`` is registered in the writer, so a new value reaches the full test in the second cycle after its write. ``RRING_BASE`` and ``RRING_LOG2`` are registered too, and a change reaches the record address and the full test up to three cycles later, which matters only if they are changed while the cell has records to write.
+The report queue counts records produced and not yet written for the first time. A record produced while it holds eight is dropped. A record that finds the ring full when it is next to be written is dropped there. Each drop raises ``dropped`` and sets the overflow flag of the next record written for the cell, which is the record issued in the same cycle if there is one. The ring is full when the next write index minus ``RRING_RD`` equals the ring size. ``RRING_RD`` is registered in the writer, so a new value reaches the full test in the second cycle after its write. ``RRING_BASE`` and ``RRING_LOG2`` are registered too, and a change reaches the record address and the full test up to three cycles later, which matters only if they are changed while the cell has records to write.
 
 Up to eight record writes of a cell can be outstanding. A record is written to slot ``RRING_WR`` plus the records in flight, and ``RRING_WR`` advances by one for each OKAY response in sequence order. ``summary_written`` is raised on that response for a summary. A record stays in the record memory until its write is answered OKAY and counted, so that it can be written again.
 
