@@ -321,10 +321,21 @@ module ykp_ul_chest_front
     end
   end
 
+  function automatic logic signed [SumW-1:0] times_spacing(input logic signed [SumW-1:0] value,
+                                                           input logic [2:0] factor);
+    unique case (factor)
+      3'd2: return value <<< 1;
+      3'd3: return value + (value <<< 1);
+      3'd4: return value <<< 2;
+      3'd6: return (value <<< 1) + (value <<< 2);
+      default: return value;
+    endcase
+  endfunction
+
   // group sums at the sampling points
   logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] sample_a_q;
   logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] sample_b_q;
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] start_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] start_scaled_q;
   logic event_valid;
   tag_t event_tag;
   logic pending_q;
@@ -349,21 +360,21 @@ module ykp_ul_chest_front
       sample_a_q <= '0;
       sample_b_q <= '0;
     end
-    if (valid_q[6] && event_tag.latch_b) start_q <= first_q;
+    if (valid_q[6] && event_tag.latch_b) begin
+      for (int l = 0; l < MaxLayers; l++) begin
+        for (int a = 0; a < NumAntennas; a++) begin
+          for (int c = 0; c < 2; c++) begin
+            start_scaled_q[l][a][c] <= times_spacing(first_q[l][a][c], spacing);
+          end
+        end
+      end
+    end
   end
 
-  function automatic logic signed [SumW-1:0] times_spacing(input logic signed [SumW-1:0] value,
-                                                           input logic [2:0] factor);
-    unique case (factor)
-      3'd2: return value <<< 1;
-      3'd3: return value + (value <<< 1);
-      3'd4: return value <<< 2;
-      3'd6: return (value <<< 1) + (value <<< 2);
-      default: return value;
-    endcase
-  endfunction
-
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_value;
+  // the group value is kept as a sum row and a carry row and added in the output stage, because
+  // three rows and a select do not fit the cycle. The start sum is scaled by G as it is latched.
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_sum;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_carry;
   logic fallback_head;
   logic fallback_tail;
 
@@ -374,26 +385,61 @@ module ykp_ul_chest_front
     for (int l = 0; l < MaxLayers; l++) begin
       for (int a = 0; a < NumAntennas; a++) begin
         for (int c = 0; c < 2; c++) begin
-          logic signed [SumW-1:0] total;
-          logic signed [SumW-1:0] mid;
-          logic signed [SumW-1:0] old;
+          logic [SumW-1:0] row_a;
+          logic [SumW-1:0] row_b;
+          logic [SumW-1:0] row_c;
+          logic carry_in;
+          logic [SumW-1:0] running;
+          logic [SumW-1:0] mid;
+          logic [SumW-1:0] old;
+          running = first_q[l][a][c];
           mid = event_tag.first ? '0 : sample_a_q[l][a][c];
           old = event_tag.first ? '0 : sample_b_q[l][a][c];
-          if (fallback_head) begin
-            total = times_spacing(first_q[l][a][c], spacing);
-          end else if (fallback_tail) begin
-            total = times_spacing(first_q[l][a][c] - start_q[l][a][c], spacing);
+          if (fallback_head || fallback_tail) begin
+            unique case (spacing)
+              3'd2: begin
+                row_a = running << 1;
+                row_b = '0;
+              end
+              3'd3: begin
+                row_a = running;
+                row_b = running << 1;
+              end
+              3'd4: begin
+                row_a = running << 2;
+                row_b = '0;
+              end
+              3'd6: begin
+                row_a = running << 1;
+                row_b = running << 2;
+              end
+              default: begin
+                row_a = running;
+                row_b = '0;
+              end
+            endcase
+            row_c = fallback_head ? '0 : ~start_scaled_q[l][a][c];
+            carry_in = !fallback_head;
           end else begin
-            total = second_q[l][a][c] - (mid <<< 1) + old;
+            row_a = second_q[l][a][c];
+            row_b = ~(mid << 1);
+            row_c = old;
+            carry_in = 1'b1;
           end
-          group_value[l][a][c] = total;
+          group_sum[l][a][c] = row_a ^ row_b ^ row_c;
+          group_carry[l][a][c] = {
+            (row_a[SumW-2:0] & row_b[SumW-2:0]) | (row_a[SumW-2:0] & row_c[SumW-2:0]) |
+                (row_b[SumW-2:0] & row_c[SumW-2:0]),
+            carry_in
+          };
         end
       end
     end
   end
 
   // one layer per cycle
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] snap_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] snap_sum_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] snap_carry_q;
   logic [1:0] snap_pass_q;
   logic [ScW-1:0] snap_group_q;
   logic [1:0] emit_layer_q;
@@ -420,8 +466,9 @@ module ykp_ul_chest_front
 
   always_ff @(posedge clk) begin
     if (take) begin
-      snap_q <= group_value;
-      snap_pass_q <= serve_pending ? snap_pass_q : event_tag.pass;
+      snap_sum_q   <= group_sum;
+      snap_carry_q <= group_carry;
+      snap_pass_q  <= serve_pending ? snap_pass_q : event_tag.pass;
       snap_group_q <= serve_pending ? last_group : event_tag.group;
       emit_layer_q <= '0;
     end else if (emit_left_q != '0) begin
@@ -441,8 +488,10 @@ module ykp_ul_chest_front
     out_last  <= (snap_group_q == last_group) && (emit_left_q == 3'd1);
     for (int a = 0; a < NumAntennas; a++) begin
       for (int c = 0; c < 2; c++) begin
-        out_value[a][c] <=
-            PW'(($signed(snap_q[emit_layer_q][a][c]) + (SumW'(1) <<< shift)) >>> (shift + 3'd1));
+        logic signed [SumW-1:0] rounded;
+        rounded = snap_sum_q[emit_layer_q][a][c] + snap_carry_q[emit_layer_q][a][c] +
+            (SumW'(1) <<< shift);
+        out_value[a][c] <= PW'(rounded >>> (shift + 3'd1));
       end
     end
   end
