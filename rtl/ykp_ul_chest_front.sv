@@ -297,9 +297,11 @@ module ykp_ul_chest_front
     end
   end
 
-  // running sums, kept modulo 2^24 because every result fits 24 bits
+  // running sums, kept modulo 2^24 because every result fits 24 bits. The double sum is held one
+  // subcarrier behind (second_lag_q), so that each sum adds two registers, and its current value
+  // is second_lag_q + first_q.
   logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] first_q;
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] second_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] second_lag_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -307,19 +309,27 @@ module ykp_ul_chest_front
         for (int a = 0; a < NumAntennas; a++) begin
           for (int c = 0; c < 2; c++) begin
             if (tag_q[5].first) begin
-              first_q[l][a][c]  <= SumW'($signed(v_q[l][a][c]));
-              second_q[l][a][c] <= SumW'($signed(v_q[l][a][c]));
+              first_q[l][a][c] <= SumW'($signed(v_q[l][a][c]));
+              second_lag_q[l][a][c] <= '0;
             end else begin
               first_q[l][a][c] <= first_q[l][a][c] + SumW'($signed(v_q[l][a][c]));
-              second_q[l][a][c] <= second_q[l][a][c] + first_q[l][a][c] + SumW'($signed(
-                  v_q[l][a][c]
-              ));
+              second_lag_q[l][a][c] <= second_lag_q[l][a][c] + first_q[l][a][c];
             end
           end
         end
       end
     end
   end
+
+  // three rows to a sum row and a carry row, with a carry in at bit 0
+  function automatic logic [1:0][SumW-1:0] compress(
+      input logic [SumW-1:0] row_a, input logic [SumW-1:0] row_b, input logic [SumW-1:0] row_c,
+      input logic carry_in);
+    logic [SumW-2:0] majority;
+    majority = (row_a[SumW-2:0] & row_b[SumW-2:0]) | (row_a[SumW-2:0] & row_c[SumW-2:0]) |
+        (row_b[SumW-2:0] & row_c[SumW-2:0]);
+    return {{majority, carry_in}, row_a ^ row_b ^ row_c};
+  endfunction
 
   function automatic logic signed [SumW-1:0] times_spacing(input logic signed [SumW-1:0] value,
                                                            input logic [2:0] factor);
@@ -354,7 +364,13 @@ module ykp_ul_chest_front
 
   always_ff @(posedge clk) begin
     if (valid_q[6] && event_tag.latch_s) begin
-      sample_a_q <= second_q;
+      for (int l = 0; l < MaxLayers; l++) begin
+        for (int a = 0; a < NumAntennas; a++) begin
+          for (int c = 0; c < 2; c++) begin
+            sample_a_q[l][a][c] <= second_lag_q[l][a][c] + first_q[l][a][c];
+          end
+        end
+      end
       sample_b_q <= event_tag.first ? '0 : sample_a_q;
     end else if (valid_q[6] && event_tag.first) begin
       sample_a_q <= '0;
@@ -372,7 +388,7 @@ module ykp_ul_chest_front
   end
 
   // the group value is kept as a sum row and a carry row and added in the output stage, because
-  // three rows and a select do not fit the cycle. The start sum is scaled by G as it is latched.
+  // four rows and a select do not fit the cycle. The start sum is scaled by G as it is latched.
   logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_sum;
   logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_carry;
   logic fallback_head;
@@ -388,10 +404,13 @@ module ykp_ul_chest_front
           logic [SumW-1:0] row_a;
           logic [SumW-1:0] row_b;
           logic [SumW-1:0] row_c;
+          logic [SumW-1:0] row_d;
           logic carry_in;
           logic [SumW-1:0] running;
           logic [SumW-1:0] mid;
           logic [SumW-1:0] old;
+          logic [1:0][SumW-1:0] partial;
+          logic [1:0][SumW-1:0] rows;
           running = first_q[l][a][c];
           mid = event_tag.first ? '0 : sample_a_q[l][a][c];
           old = event_tag.first ? '0 : sample_b_q[l][a][c];
@@ -419,19 +438,19 @@ module ykp_ul_chest_front
               end
             endcase
             row_c = fallback_head ? '0 : ~start_scaled_q[l][a][c];
+            row_d = '0;
             carry_in = !fallback_head;
           end else begin
-            row_a = second_q[l][a][c];
-            row_b = ~(mid << 1);
-            row_c = old;
+            row_a = second_lag_q[l][a][c];
+            row_b = running;
+            row_c = ~(mid << 1);
+            row_d = old;
             carry_in = 1'b1;
           end
-          group_sum[l][a][c] = row_a ^ row_b ^ row_c;
-          group_carry[l][a][c] = {
-            (row_a[SumW-2:0] & row_b[SumW-2:0]) | (row_a[SumW-2:0] & row_c[SumW-2:0]) |
-                (row_b[SumW-2:0] & row_c[SumW-2:0]),
-            carry_in
-          };
+          partial = compress(row_a, row_b, row_c, carry_in);
+          rows = compress(partial[0], partial[1], row_d, 1'b0);
+          group_sum[l][a][c] = rows[0];
+          group_carry[l][a][c] = rows[1];
         end
       end
     end
