@@ -37,8 +37,9 @@ module ykp_ul_chest_cordic
   logic signed [MaxLayers-1:0][AccW-1:0] acc_q;
   logic [MaxLayers-1:0] zero_q;
 
-  // smallest shift that brings both parts of every layer into 23 bits, found a cycle before the
-  // shift; the sums stay put while the CORDIC runs
+  // smallest shift that brings both parts of every layer into 23 bits, found in the cycle of start,
+  // so the shift and the half-plane negation get a cycle each. The sums stay put while the CORDIC
+  // runs.
   logic [MaxLayers-1:0][5:0] norm_shift_q;
   logic signed [MaxLayers-1:0][CorrW-1:0] norm_i;
   logic signed [MaxLayers-1:0][CorrW-1:0] norm_q;
@@ -115,27 +116,29 @@ module ykp_ul_chest_cordic
           y_q <= '0;
           acc_q <= '0;
           zero_q <= '1;
+          for (int l = 0; l < MaxLayers; l++) begin
+            logic [5:0] shift_i;
+            logic [5:0] shift_q;
+            shift_i = needed_shift(corr[l][0]);
+            shift_q = needed_shift(corr[l][1]);
+            norm_shift_q[l] <= (shift_i > shift_q) ? shift_i : shift_q;
+          end
         end
       end
       CordicMeasure: begin
         for (int l = 0; l < MaxLayers; l++) begin
-          logic [5:0] shift_i;
-          logic [5:0] shift_q;
-          shift_i = needed_shift(corr[l][0]);
-          shift_q = needed_shift(corr[l][1]);
-          norm_shift_q[l] <= (shift_i > shift_q) ? shift_i : shift_q;
+          x_q[l] <= XW'(norm_i[l]);
+          y_q[l] <= XW'(norm_q[l]);
         end
       end
       CordicLoad: begin
         for (int l = 0; l < MaxLayers; l++) begin
           zero_q[l] <= (corr[l][0] == '0) && (corr[l][1] == '0);
-          if (norm_i[l][CorrW-1]) begin
-            x_q[l]   <= -XW'(norm_i[l]);
-            y_q[l]   <= -XW'(norm_q[l]);
+          if (corr[l][0][CorrW-1]) begin
+            x_q[l]   <= -x_q[l];
+            y_q[l]   <= -y_q[l];
             acc_q[l] <= corr[l][1][CorrW-1] ? -half : half;
           end else begin
-            x_q[l]   <= XW'(norm_i[l]);
-            y_q[l]   <= XW'(norm_q[l]);
             acc_q[l] <= '0;
           end
         end

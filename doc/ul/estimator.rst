@@ -365,7 +365,7 @@ The method's own approximations, which the floating-point model of the same meth
 Fixed cost
 ----------
 
-The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC finds the normalization of every layer in one cycle and loads every layer in the next, and then runs its 22 iterations on all layers together, one iteration per cycle. Pass 2 overlaps the last four iterations, the store and the two cycles until the slope reaches the slope removal. After pass 2 the smoothing window passes the last h groups (h·L cycles) and the squares drain. The division then takes 21 cycles and the floor, scale and sigma take five more, of which pass 3 overlaps the last 16. After pass 3 only the front end and the slope removal drain before the next item's pass 1 starts, and the smoothing of the last groups overlaps that pass. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
+The waits at the ends of the passes are the unit's per-item fixed cost. After pass 1 the pipeline drains, the CORDIC finds the normalization of every layer in the cycle it starts, shifts every layer in the next cycle and takes the half-plane in the one after, and then runs its 22 iterations on all layers together, one iteration per cycle. Pass 2 overlaps the last four iterations, the store and the two cycles until the slope reaches the slope removal. After pass 2 the smoothing window passes the last h groups (h·L cycles) and the squares drain. The division then takes 21 cycles and the floor, scale and sigma take five more, of which pass 3 overlaps the last 16. After pass 3 only the front end and the slope removal drain before the next item's pass 1 starts, and the smoothing of the last groups overlaps that pass. The unit testbench (``make test``, test ``unit_ul_chest``, seed 1) measured these waits without backpressure:
 
 .. list-table::
    :header-rows: 1
