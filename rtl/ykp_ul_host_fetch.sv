@@ -177,6 +177,19 @@ module ykp_ul_host_fetch
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ring base plus entry offset, with the part above the offset formed for both carries
+  localparam int unsigned EntryLowW = RingLog2Max + 4;
+
+  function automatic addr_t entry_address(input addr_t base, input logic [RingLog2Max-1:0] offset);
+    logic [EntryLowW:0] low;
+    logic [AxiAddrW-EntryLowW-1:0] high_plain;
+    logic [AxiAddrW-EntryLowW-1:0] high_carry;
+    low = {1'b0, base[EntryLowW-1:0]} + {1'b0, offset, 4'd0};
+    high_plain = base[AxiAddrW-1:EntryLowW];
+    high_carry = base[AxiAddrW-1:EntryLowW] + 1'b1;
+    return {low[EntryLowW] ? high_carry : high_plain, low[EntryLowW-1:0]};
+  endfunction
+
   // per-cell fetch sequence
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     logic beat_here;
@@ -306,7 +319,7 @@ module ykp_ul_host_fetch
         entry_addr_q[c]   <= '0;
       end else begin
         entry_offset_q[c] <= ring_slot(cons_q[c][RingLog2Max-1:0], dring_log2[c]);
-        entry_addr_q[c]   <= dring_base[c] + addr_t'({entry_offset_q[c], 4'd0});
+        entry_addr_q[c]   <= entry_address(dring_base[c], entry_offset_q[c]);
       end
     end
 
