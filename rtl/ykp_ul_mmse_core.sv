@@ -469,8 +469,16 @@ module ykp_ul_mmse_core
   logic signed [WeightExpW-1:0] expo_q;
   logic signed [RoundW-1:0] cut_q[MaxLayers];
 
+  localparam int unsigned LevelW = 11;
+
+  function automatic logic signed [LevelW-1:0] larger(input logic signed [LevelW-1:0] first,
+                                                      input logic signed [LevelW-1:0] second);
+    return (first > second) ? first : second;
+  endfunction
+
   always_ff @(posedge clk) begin
-    int top;
+    logic signed [LevelW-1:0] level[MaxLayers];
+    logic signed [LevelW-1:0] top;
     for (int l = 0; l < MaxLayers; l++) begin
       logic [WordW-1:0] magnitude;
       magnitude = '0;
@@ -482,12 +490,19 @@ module ykp_ul_mmse_core
       rho_q[l] <= RhoW'(int'(z_q) - 32 - int'(e_q[l]) - int'(scale_q));
     end
 
-    top = -1000;
+    // largest level by a tree, where a chain of four compares missed the period; layers from L up
+    // take the lowest value, which the limit turns into -32
     for (int l = 0; l < MaxLayers; l++) begin
-      if (l < int'(layers_q) && int'(row_bits_q[l]) + int'(rho_q[l]) - 15 > top)
-        top = int'(row_bits_q[l]) + int'(rho_q[l]) - 15;
+      if (l < int'(layers_q)) begin
+        level[l] = LevelW'($signed({1'b0, row_bits_q[l]})) + LevelW'(rho_q[l]) - LevelW'(15);
+      end else begin
+        level[l] = LevelW'(-(1 << (LevelW - 1)));
+      end
     end
-    expo_q <= WeightExpW'(top < -32 ? -32 : (top > 31 ? 31 : top));
+    top = larger(larger(level[0], level[1]), larger(level[2], level[3]));
+    if (top < LevelW'(-32)) expo_q <= WeightExpW'(-32);
+    else if (top > LevelW'(31)) expo_q <= WeightExpW'(31);
+    else expo_q <= WeightExpW'(top);
 
     for (int l = 0; l < MaxLayers; l++) begin
       int n;
