@@ -297,9 +297,11 @@ module ykp_ul_chest_front
     end
   end
 
-  // running sums, kept modulo 2^24 because every result fits 24 bits
+  // running sums, kept modulo 2^24 because every result fits 24 bits. The double sum is held one
+  // subcarrier behind (second_lag_q), so that each sum adds two registers, and its current value
+  // is second_lag_q + first_q.
   logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] first_q;
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] second_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] second_lag_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -307,13 +309,11 @@ module ykp_ul_chest_front
         for (int a = 0; a < NumAntennas; a++) begin
           for (int c = 0; c < 2; c++) begin
             if (tag_q[5].first) begin
-              first_q[l][a][c]  <= SumW'($signed(v_q[l][a][c]));
-              second_q[l][a][c] <= SumW'($signed(v_q[l][a][c]));
+              first_q[l][a][c] <= SumW'($signed(v_q[l][a][c]));
+              second_lag_q[l][a][c] <= '0;
             end else begin
               first_q[l][a][c] <= first_q[l][a][c] + SumW'($signed(v_q[l][a][c]));
-              second_q[l][a][c] <= second_q[l][a][c] + first_q[l][a][c] + SumW'($signed(
-                  v_q[l][a][c]
-              ));
+              second_lag_q[l][a][c] <= second_lag_q[l][a][c] + first_q[l][a][c];
             end
           end
         end
@@ -321,10 +321,31 @@ module ykp_ul_chest_front
     end
   end
 
+  // three rows to a sum row and a carry row, with a carry in at bit 0
+  function automatic logic [1:0][SumW-1:0] compress(
+      input logic [SumW-1:0] row_a, input logic [SumW-1:0] row_b, input logic [SumW-1:0] row_c,
+      input logic carry_in);
+    logic [SumW-2:0] majority;
+    majority = (row_a[SumW-2:0] & row_b[SumW-2:0]) | (row_a[SumW-2:0] & row_c[SumW-2:0]) |
+        (row_b[SumW-2:0] & row_c[SumW-2:0]);
+    return {{majority, carry_in}, row_a ^ row_b ^ row_c};
+  endfunction
+
+  function automatic logic signed [SumW-1:0] times_spacing(input logic signed [SumW-1:0] value,
+                                                           input logic [2:0] factor);
+    unique case (factor)
+      3'd2: return value <<< 1;
+      3'd3: return value + (value <<< 1);
+      3'd4: return value <<< 2;
+      3'd6: return (value <<< 1) + (value <<< 2);
+      default: return value;
+    endcase
+  endfunction
+
   // group sums at the sampling points
   logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] sample_a_q;
   logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] sample_b_q;
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] start_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] start_scaled_q;
   logic event_valid;
   tag_t event_tag;
   logic pending_q;
@@ -343,27 +364,33 @@ module ykp_ul_chest_front
 
   always_ff @(posedge clk) begin
     if (valid_q[6] && event_tag.latch_s) begin
-      sample_a_q <= second_q;
+      for (int l = 0; l < MaxLayers; l++) begin
+        for (int a = 0; a < NumAntennas; a++) begin
+          for (int c = 0; c < 2; c++) begin
+            sample_a_q[l][a][c] <= second_lag_q[l][a][c] + first_q[l][a][c];
+          end
+        end
+      end
       sample_b_q <= event_tag.first ? '0 : sample_a_q;
     end else if (valid_q[6] && event_tag.first) begin
       sample_a_q <= '0;
       sample_b_q <= '0;
     end
-    if (valid_q[6] && event_tag.latch_b) start_q <= first_q;
+    if (valid_q[6] && event_tag.latch_b) begin
+      for (int l = 0; l < MaxLayers; l++) begin
+        for (int a = 0; a < NumAntennas; a++) begin
+          for (int c = 0; c < 2; c++) begin
+            start_scaled_q[l][a][c] <= times_spacing(first_q[l][a][c], spacing);
+          end
+        end
+      end
+    end
   end
 
-  function automatic logic signed [SumW-1:0] times_spacing(input logic signed [SumW-1:0] value,
-                                                           input logic [2:0] factor);
-    unique case (factor)
-      3'd2: return value <<< 1;
-      3'd3: return value + (value <<< 1);
-      3'd4: return value <<< 2;
-      3'd6: return (value <<< 1) + (value <<< 2);
-      default: return value;
-    endcase
-  endfunction
-
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_value;
+  // the group value is kept as a sum row and a carry row and added in the output stage, because
+  // four rows and a select do not fit the cycle. The start sum is scaled by G as it is latched.
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_sum;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] group_carry;
   logic fallback_head;
   logic fallback_tail;
 
@@ -374,26 +401,64 @@ module ykp_ul_chest_front
     for (int l = 0; l < MaxLayers; l++) begin
       for (int a = 0; a < NumAntennas; a++) begin
         for (int c = 0; c < 2; c++) begin
-          logic signed [SumW-1:0] total;
-          logic signed [SumW-1:0] mid;
-          logic signed [SumW-1:0] old;
+          logic [SumW-1:0] row_a;
+          logic [SumW-1:0] row_b;
+          logic [SumW-1:0] row_c;
+          logic [SumW-1:0] row_d;
+          logic carry_in;
+          logic [SumW-1:0] running;
+          logic [SumW-1:0] mid;
+          logic [SumW-1:0] old;
+          logic [1:0][SumW-1:0] partial;
+          logic [1:0][SumW-1:0] rows;
+          running = first_q[l][a][c];
           mid = event_tag.first ? '0 : sample_a_q[l][a][c];
           old = event_tag.first ? '0 : sample_b_q[l][a][c];
-          if (fallback_head) begin
-            total = times_spacing(first_q[l][a][c], spacing);
-          end else if (fallback_tail) begin
-            total = times_spacing(first_q[l][a][c] - start_q[l][a][c], spacing);
+          if (fallback_head || fallback_tail) begin
+            unique case (spacing)
+              3'd2: begin
+                row_a = running << 1;
+                row_b = '0;
+              end
+              3'd3: begin
+                row_a = running;
+                row_b = running << 1;
+              end
+              3'd4: begin
+                row_a = running << 2;
+                row_b = '0;
+              end
+              3'd6: begin
+                row_a = running << 1;
+                row_b = running << 2;
+              end
+              default: begin
+                row_a = running;
+                row_b = '0;
+              end
+            endcase
+            row_c = fallback_head ? '0 : ~start_scaled_q[l][a][c];
+            row_d = '0;
+            carry_in = !fallback_head;
           end else begin
-            total = second_q[l][a][c] - (mid <<< 1) + old;
+            row_a = second_lag_q[l][a][c];
+            row_b = running;
+            row_c = ~(mid << 1);
+            row_d = old;
+            carry_in = 1'b1;
           end
-          group_value[l][a][c] = total;
+          partial = compress(row_a, row_b, row_c, carry_in);
+          rows = compress(partial[0], partial[1], row_d, 1'b0);
+          group_sum[l][a][c] = rows[0];
+          group_carry[l][a][c] = rows[1];
         end
       end
     end
   end
 
   // one layer per cycle
-  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] snap_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] snap_sum_q;
+  logic signed [MaxLayers-1:0][NumAntennas-1:0][1:0][SumW-1:0] snap_carry_q;
   logic [1:0] snap_pass_q;
   logic [ScW-1:0] snap_group_q;
   logic [1:0] emit_layer_q;
@@ -420,8 +485,9 @@ module ykp_ul_chest_front
 
   always_ff @(posedge clk) begin
     if (take) begin
-      snap_q <= group_value;
-      snap_pass_q <= serve_pending ? snap_pass_q : event_tag.pass;
+      snap_sum_q   <= group_sum;
+      snap_carry_q <= group_carry;
+      snap_pass_q  <= serve_pending ? snap_pass_q : event_tag.pass;
       snap_group_q <= serve_pending ? last_group : event_tag.group;
       emit_layer_q <= '0;
     end else if (emit_left_q != '0) begin
@@ -441,8 +507,10 @@ module ykp_ul_chest_front
     out_last  <= (snap_group_q == last_group) && (emit_left_q == 3'd1);
     for (int a = 0; a < NumAntennas; a++) begin
       for (int c = 0; c < 2; c++) begin
-        out_value[a][c] <=
-            PW'(($signed(snap_q[emit_layer_q][a][c]) + (SumW'(1) <<< shift)) >>> (shift + 3'd1));
+        logic signed [SumW-1:0] rounded;
+        rounded = snap_sum_q[emit_layer_q][a][c] + snap_carry_q[emit_layer_q][a][c] +
+            (SumW'(1) <<< shift);
+        out_value[a][c] <= PW'(rounded >>> (shift + 3'd1));
       end
     end
   end
