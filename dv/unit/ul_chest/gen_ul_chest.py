@@ -94,7 +94,8 @@ def make_item(rng, case):
 
 
 def truth_error(item, result, truth):
-    """Estimate error at the group centres, slope put back, per layer in dB."""
+    """Estimate error at the group centres, slope put back, per layer in dB. The slope beat is the turn
+    that takes the slope off the data, so the channel carries its conjugate."""
     spacing = item["spacing"]
     centre = chest_model.SPACING_CONSTANTS[spacing][0]
     scale = result["scale"]
@@ -105,7 +106,7 @@ def truth_error(item, result, truth):
         err = ref = 0.0
         for g, beat in enumerate(result["chan"]):
             k = g * spacing + centre
-            turn = cmath.exp(2j * math.pi * (start + k * step) / 2**24)
+            turn = cmath.exp(-2j * math.pi * (start + k * step) / 2**24)
             for a in range(4):
                 value = complex(*beat["chan"][a][l]) * 2.0**scale * turn
                 err += abs(value - truth[l][a][k]) ** 2
