@@ -78,8 +78,10 @@ module ykp_ul_eq
   logic [SlotW-1:0] wr_slot_q;
   logic [SlotW-1:0] rd_slot_q;
   logic [Slots-1:0] slot_full_q;
+  logic [Slots-1:0] open_q;
+  logic [Slots-1:0] early;
   logic wr_slot_full;
-  logic rd_slot_full;
+  logic rd_slot_open;
   logic weight_drop_beat;
   logic weight_take;
   logic wchunk_end;
@@ -90,7 +92,7 @@ module ykp_ul_eq
       !queue_drop[weight_sel_q[0]];
   // slot pointers never reach 3
   assign wr_slot_full = (slot_full_q & (Slots'(1) << wr_slot_q)) != '0;
-  assign rd_slot_full = (slot_full_q & (Slots'(1) << rd_slot_q)) != '0;
+  assign rd_slot_open = (open_q & (Slots'(1) << rd_slot_q)) != '0;
 
   assign weight_drop_beat = ctl.abort[weight.cell_id];
   assign weight.ready = rst_n && live_q && (weight_drop_beat || (witem_valid && !wr_slot_full));
@@ -126,7 +128,7 @@ module ykp_ul_eq
   assign item_done = take && chunk_end && chunk_q == chunk_count(head.num_rb) - 1'b1;
 
   assign data_drop_beat = ctl.abort[data.cell_id];
-  assign can_take = head_valid && slope_valid_q[0] && !slope_drop[0] && rd_slot_full &&
+  assign can_take = head_valid && slope_valid_q[0] && !slope_drop[0] && rd_slot_open &&
       (sc_q != '0 || place_free);
   assign data.ready = rst_n && live_q && (data_drop_beat || can_take);
   assign take = data.valid && data.ready && !data_drop_beat;
@@ -268,6 +270,14 @@ module ykp_ul_eq
     end
   end
 
+  // the data side may also enter the chunk whose weights are still coming, behind them. A place is
+  // opened from the previous cycle's counters once the group after the data side's current one is
+  // written, which covers the one group that the data side can move in a cycle.
+  for (genvar s = 0; s < Slots; s++) begin : g_early
+    assign early[s] = weight_sel_q == '0 && wr_slot_q == SlotW'(s) && rd_slot_q == SlotW'(s) &&
+        (GroupW + 1)'(group_q) + 1'b1 < (GroupW + 1)'(wgroup_q);
+  end
+
   // weight buffer of three chunks
   logic head_abort;
   logic witem_abort;
@@ -302,6 +312,7 @@ module ykp_ul_eq
         wr_slot_q   <= '0;
         rd_slot_q   <= '0;
         slot_full_q <= '0;
+        open_q      <= '0;
       end else begin
         if (weight_take && wchunk_end) begin
           wr_slot_q <= (wr_slot_q == SlotW'(Slots - 1)) ? '0 : wr_slot_q + 1'b1;
@@ -310,8 +321,15 @@ module ykp_ul_eq
           rd_slot_q <= (rd_slot_q == SlotW'(Slots - 1)) ? '0 : rd_slot_q + 1'b1;
         end
         for (int s = 0; s < Slots; s++) begin
-          if (weight_take && wchunk_end && wr_slot_q == SlotW'(s)) slot_full_q[s] <= 1'b1;
-          else if (take && chunk_end && rd_slot_q == SlotW'(s)) slot_full_q[s] <= 1'b0;
+          if (weight_take && wchunk_end && wr_slot_q == SlotW'(s)) begin
+            slot_full_q[s] <= 1'b1;
+            open_q[s] <= 1'b1;
+          end else if (take && chunk_end && rd_slot_q == SlotW'(s)) begin
+            slot_full_q[s] <= 1'b0;
+            open_q[s] <= 1'b0;
+          end else begin
+            open_q[s] <= slot_full_q[s] || early[s];
+          end
         end
       end
     end

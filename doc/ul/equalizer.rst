@@ -94,18 +94,18 @@ Consumption and buffers
 
 Items are handled strictly in order. The slope beat and the weight beats of an item are consumed in order and belong to the oldest item whose data is not yet complete, or, once all its weights are in, to the next one. The grid reader returns the DMRS of an item's pass 3 only after the data of the previous item, so the weights of an item never arrive while the data of the previous item is incomplete. The weight buffer relies on this order: it holds the chunks of one item at a time, and an abort of the item in progress frees all three chunk places.
 
-The weight buffer holds the weights and exponents of three chunks of groups (at most 48 groups each). Weight beats of a chunk are written as they come, and they are accepted while one of the three chunk places is free. A place is freed when the last data beat of its chunk has been taken. The data of chunk c is taken only when all of chunk c's weights are in and the item's slope beat is there. Because the grid reader sends the DMRS of chunk c + 2 ahead of the data of chunk c, the weights of chunks c + 1 and c + 2 can arrive while the data of chunk c is processed.
+The weight buffer holds the weights and exponents of three chunks of groups (at most 48 groups each). Weight beats of a chunk are written as they come, and they are accepted while one of the three chunk places is free. A place is freed when the last data beat of its chunk has been taken. The data of chunk c is taken once the item's slope beat is there and either all of chunk c's weights are in or, in the chunk whose weights are still being written, the weights of the group after the beat's own group were written in an earlier cycle. The data of the first chunk of an item therefore follows its weights group by group instead of waiting for the whole chunk. Because the grid reader sends the DMRS of chunk c + 2 ahead of the data of chunk c, the weights of chunks c + 1 and c + 2 can arrive while the data of chunk c is processed.
 
 The output buffer holds four data symbols of a chunk for all four layers (one data symbol is 48 outputs per layer). A data beat that starts a data symbol is taken only if a symbol place is free, and the place is freed when the last beat of its last burst has been read out for ``out``. With four places the equalizer takes one data beat every clock while ``out`` is ready, because a symbol takes 48 clocks to fill and at most 48 clocks to send.
 
 Implementation
 ~~~~~~~~~~~~~~
 
-A data beat is taken in cycle t when its chunk's weights are complete, the item's slope is there and, for the first beat of a data symbol, an output place is free. In the same cycle the weight buffer is read at the chunk's place and the subcarrier's group (two cycles), and the phase of every layer is formed and rounded to its table index. Each layer has its own datapath (``ykp_ul_eq_layer``), eleven cycles in all: 16 multipliers of 16 × 16 bits over two stages, the antenna sum over three (two antennas per half, then the low and the high bits of the total), the exponent shift over two (the truncated shift, then the rounding bit added on the 18 bits that survive saturation), four multipliers of 18 × 16 bits over three stages for the rotation, and the output rounding. The outputs of the four layers reach the packing registers in cycle t + 13. The burst addresses of a symbol place are added in the cycle after the place is reserved. Four subcarriers of a layer form a beat, which is written to the symbol store, layer 0 at once and layers 1 to 3 in the next three cycles. A symbol place whose last beat is written is read out burst by burst into an output FIFO of four beats.
+A data beat is taken in cycle t when its chunk's place is open, the item's slope is there and, for the first beat of a data symbol, an output place is free. A place is open while it is full and, in the chunk whose weights are being written, while the counters of cycle t - 1 show the group after the data side's current one written. The data side moves by at most one group a cycle, so the beat's own weights are in the buffer. The open flags are registered per place, and the path to ``data.ready`` selects them as it selected the full flags. In the same cycle the weight buffer is read at the chunk's place and the subcarrier's group (two cycles), and the phase of every layer is formed and rounded to its table index. Each layer has its own datapath (``ykp_ul_eq_layer``), eleven cycles in all: 16 multipliers of 16 × 16 bits over two stages, the antenna sum over three (two antennas per half, then the low and the high bits of the total), the exponent shift over two (the truncated shift, then the rounding bit added on the 18 bits that survive saturation), four multipliers of 18 × 16 bits over three stages for the rotation, and the output rounding. The outputs of the four layers reach the packing registers in cycle t + 13. The burst addresses of a symbol place are added in the cycle after the place is reserved. Four subcarriers of a layer form a beat, which is written to the symbol store, layer 0 at once and layers 1 to 3 in the next three cycles. A symbol place whose last beat is written is read out burst by burst into an output FIFO of four beats.
 
 The weight buffer is one two-port RAM of 256 words of 518 bits (three places of 64 groups, 512 bits of weights and 6 of exponent). The symbol store is one two-port RAM of 256 words of 128 bits (four places of four layers and 16 beats). Each layer has its own table of 1,024 entries of 30 bits (the sine and cosine pair of the table above), so 80 multipliers and four tables serve the four layers.
 
-The unit testbench (``dv/unit/ul_eq``, the Makefile's unit rule ``unit_ul_eq``) compares every output beat bit for bit with a NumPy model of this section, for 12 random items per seed (1 to 100 resource blocks, 1 to 4 layers, every G, both slots and CP types, shortened items, random slopes and exponents, one item with no slope) with random gaps on every input and backpressure on ``out``. Without gaps and backpressure it took a data beat in every cycle except 46 of 14,506 (seed 1), which waited for weights or a slope at the start of an item. The bench also cuts a pass by a reset in mid-traffic and aborts one cell in mid-traffic, in which the other cell's outputs must stay exact.
+The unit testbench (``dv/unit/ul_eq``, the Makefile's unit rule ``unit_ul_eq``) compares every output beat bit for bit with a NumPy model of this section, for 12 random items per seed (1 to 100 resource blocks, 1 to 4 layers, every G, both slots and CP types, shortened items, random slopes and exponents, one item with no slope) with random gaps on every input and backpressure on ``out``. Without gaps and backpressure (``+gap=0 +ready=100``, seed 1) it took 40,739 data beats and held data back in 270 cycles, which waited for weights or a slope at the start of an item. The bench also cuts a pass by a reset in mid-traffic and aborts one cell in mid-traffic, in which the other cell's outputs must stay exact.
 
 Abort
 ~~~~~

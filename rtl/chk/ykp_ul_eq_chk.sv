@@ -16,6 +16,9 @@ module ykp_ul_eq_chk
     input logic [1:0] wr_slot_q,
     input logic [1:0] rd_slot_q,
     input logic [2:0] slot_full_q,
+    input logic [1:0] weight_sel_q,
+    input logic [5:0] group_q,
+    input logic [5:0] wgroup_q,
     input item_t head
 );
 
@@ -64,13 +67,14 @@ module ykp_ul_eq_chk
   a_out_item_last :
   assert property (disable iff (!rst_n) out.valid && out.item_last |-> out.last);
 
-  // the weight buffer is never overrun and data reads only complete chunks
+  // the weight buffer is never overrun and data reads only weights already written
   a_weight_place_free :
   assert property (disable iff (!rst_n) weight_take |-> !slot_full_q[wr_slot_q]);
   a_slot_in_range :
   assert property (disable iff (!rst_n) wr_slot_q < 2'(Slots) && rd_slot_q < 2'(Slots));
   a_data_chunk_ready :
-  assert property (disable iff (!rst_n) take |-> slot_full_q[rd_slot_q]);
+  assert property (disable iff (!rst_n) take |-> slot_full_q[rd_slot_q] || (weight_sel_q == '0 &&
+      wr_slot_q == rd_slot_q && group_q < wgroup_q));
 
   // beats belong to the item in work and end with it
   a_data_cell :
