@@ -87,19 +87,19 @@ The throughput and isolation tests measured the following in ``make test`` (seed
      - measured
      - test
    * - case (a): every subframe within 80,000 cycles, no drop or expiry
-     - worst 34,058 cycles on cell 0 and 45,241 on cell 1, over 40 subframes each
+     - worst 33,913 cycles on cell 0 and 44,903 on cell 1, over 40 subframes each
      - ``ul_tp_full_band``
    * - case (b): every subframe within 80,000 cycles, no drop or expiry
-     - worst 59,485 cycles on cell 0 and 62,690 on cell 1, over 40 subframes each
+     - worst 56,880 cycles on cell 0 and 59,883 on cell 1, over 40 subframes each
      - ``ul_tp_mixed``
    * - fixed cost of a full-band four-layer item, budget about 600 cycles
-     - mean 386 and worst 562 cycles over 120 items
+     - mean 325 and worst 480 cycles over 120 items
      - ``ul_tp_full_band``
    * - fixed cost of an item of at most 24 resource blocks, budget about 300 cycles
-     - mean 310 and worst 726 cycles over 2,520 items, 1,222 of them over 300
+     - mean 265 and worst 637 cycles over 2,520 items, 937 of them over 300
      - ``ul_tp_mixed``
    * - isolation: cell 0 within 80,000 cycles
-     - worst 65,854 cycles over 40 subframes
+     - worst 64,622 cycles over 40 subframes
      - ``ul_tp_isolation``
    * - isolation: cell 1 at least its share less one item
      - worst shortfall 100 resource blocks (one item) over 40 spans with both cells at work; 21,300 resource blocks granted and 27 items expired
@@ -111,7 +111,7 @@ The throughput and isolation tests measured the following in ``make test`` (seed
      - met in the 18 spans that count, 200 resource blocks in each as the rule gives, 17 of them in exactly the rule's order
      - ``ul_tp_isolation_mixed``
    * - weights 1 and 3: cell 1 at least the rule's share less one item
-     - met in the 29 spans that count, 500 resource blocks in each as the rule gives, all 29 in exactly the rule's order
+     - met in the 22 spans that count, 500 resource blocks in each as the rule gives, all 22 in exactly the rule's order
      - ``ul_tp_isolation_w3``
 
 In ``ul_tp_isolation_mixed`` the first grid read of cell 0 comes up to 31,619 cycles after its posting, behind the item of cell 1 in progress and two more, and cell 0's items of at most 24 resource blocks cost 334 cycles each over their reads on average. ``ulstall_tb_mixed`` saw 2 write bursts whose data ended before their address was taken.
