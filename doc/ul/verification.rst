@@ -105,16 +105,16 @@ The throughput and isolation tests measured the following in ``make test`` (seed
      - worst shortfall 100 resource blocks (one item) over 40 spans with both cells at work; 21,300 resource blocks granted and 27 items expired
      - ``ul_tp_isolation``
    * - isolation, cell 0 at the load of case (b): cell 0 within 80,000 cycles
-     - not met: 19 of 40 subframes over the bound, worst 82,066 cycles, 173 items of cell 0 expired (listed as a known issue)
+     - not met: 19 of 40 subframes over the bound, worst 82,184 cycles, 49 items of cell 0 expired (listed as a known issue)
      - ``ul_tp_isolation_mixed``
    * - isolation, cell 0 at the load of case (b): cell 1 at least the rule's share less one item
-     - met in the 18 spans that count, 200 resource blocks in each as the rule gives, 17 of them in exactly the rule's order
+     - met in the 12 spans that count, 200 resource blocks in each as the rule gives, 8 of them in exactly the rule's order
      - ``ul_tp_isolation_mixed``
    * - weights 1 and 3: cell 1 at least the rule's share less one item
      - met in the 22 spans that count, 500 resource blocks in each as the rule gives, all 22 in exactly the rule's order
      - ``ul_tp_isolation_w3``
 
-In ``ul_tp_isolation_mixed`` the first grid read of cell 0 comes up to 31,619 cycles after its posting, behind the item of cell 1 in progress and two more, and cell 0's items of at most 24 resource blocks cost 334 cycles each over their reads on average. ``ulstall_tb_mixed`` saw 2 write bursts whose data ended before their address was taken.
+In ``ul_tp_isolation_mixed`` the first grid read of cell 0 comes up to 31,619 cycles after its posting, behind the item of cell 1 in progress and two more, and cell 0's items of at most 24 resource blocks cost 281 cycles each over their reads on average. ``ulstall_tb_mixed`` saw 2 write bursts whose data ended before their address was taken.
 
 The share check of ``ul_tp_isolation`` cannot fail with its load. Cell 0 has two items of 100 resource blocks in a span, so even a span of cell 0's grants alone leaves cell 1 short by one item, which is the allowance. The same holds for cell 0 at the load of case (b), about 200 resource blocks. The newer isolation tests therefore replay the scheduler's rule, as ``dv/ul/README.rst`` describes, and strict priority for cell 0 would leave cell 1 two items short of it.
 
