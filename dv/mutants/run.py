@@ -45,15 +45,29 @@ def prepare(row):
         shutil.copy2(ROOT / name, target)
     if row.get("line") is None:
         return copy, None
-    path = copy / row["file"]
-    text = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(text) or text[index].strip() != row["old"]:
+    if not apply(copy / row["file"], row):
         return None, "line gone"
+    return copy, None
+
+
+def locate(text, row):
+    """Index of the row's line, found by its old text; of several equal lines, the one nearest the
+    recorded number, as other changes move lines."""
+    found = [index for index, line in enumerate(text) if line.strip() == row["old"]]
+    if not found:
+        return None
+    return min(found, key=lambda index: abs(index + 1 - int(row["line"])))
+
+
+def apply(path, row):
+    text = path.read_text().splitlines(keepends=True)
+    index = locate(text, row)
+    if index is None:
+        return False
     indent = text[index][: len(text[index]) - len(text[index].lstrip())]
     text[index] = indent + row["new"] + "\n"
     path.write_text("".join(text))
-    return copy, None
+    return True
 
 
 def builds(copy):
