@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Run SymbiYosys harnesses and print each task's result with its depth, or 'proved'.
+"""Run SymbiYosys harnesses and print each task's result with its depth, or 'proved'. A task that
+expects only a failure is a witness: it passes when the search finds the trace its assertion rules out.
 
 python3 dv/formal.py formal/NAME.sby ...
 """
@@ -74,6 +75,19 @@ def run(harness):
         mode = found.get("mode", "?")
         engine = found.get("engine", "?")
         result = status[0] if status else "UNKNOWN"
+        expected = [word.strip() for word in found.get("expect", "pass").lower().split(",")]
+        if result == "FAIL" and expected == ["fail"]:
+            # a witness task: the run must find a trace of the state its assertion rules out
+            frame = re.search(r"(?:asserted in frame|Assert failed in step) (\d+)", text) or \
+                re.search(r"failed assertion .* step (\d+)", text)
+            step = f" at step {frame.group(1)}" if frame else ""
+            lines.append(f"{label}: witness found{step} within depth {found.get('depth', '?')} ({engine}{took})")
+            continue
+        if expected == ["fail"]:
+            ok = False
+            lines.append(f"{label}: no witness within depth {found.get('depth', '?')} ({result}, {engine}, log "
+                         f"{os.path.relpath(workdir, ROOT)}/logfile.txt)")
+            continue
         if result != "PASS":
             ok = False
             lines.append(f"{label}: {result} ({mode}, {engine}, log {os.path.relpath(workdir, ROOT)}/logfile.txt)")
