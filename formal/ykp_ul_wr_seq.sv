@@ -133,6 +133,18 @@ module ykp_ul_wr_seq
     assume (note_kind != note_kind_e'(2'd3));
   end
 
+  // The cover task drives skip notes of cell 0 alone into a memory that takes every address and beat
+  // at once and answers each write as soon as its data is in, with software reading every record at
+  // once. A witness of that narrower harness is one of the full harness too, and without it the
+  // solver did not reach a record seen after a loss within 24 steps.
+`ifdef FAST_MEMORY
+  always_comb begin
+    assume (note_cell == cell_t'(0) && note_kind == NoteSkip);
+    assume (awready && wready_draw && read_step[0]);
+    if (answerable(1'b0)) assume (bvalid && bid == 1'b0);
+  end
+`endif
+
   // a ring of four records per cell, read by software at any pace
   logic [NumCells-1:0][RingIdxW-1:0] rd_index_q;
   always_comb begin
@@ -272,6 +284,10 @@ module ykp_ul_wr_seq
           ap_increasing :
           assert (!any_seen_q[c] || new_seq - last_seq_q[c] - 1'b1 < SeqW'(16'h8000));
           ap_produced : assert (new_seq - produced_q[c] >= SeqW'(16'h8000));
+          // with nothing dropped or lost, sequence numbers are seen contiguously from 0
+          if (dropped_q[c] == '0 && lost_q[c] == '0) begin
+            ap_contiguous : assert (new_seq == seen_q[c]);
+          end
         end
         if (!ctl.wr_busy[c]) begin
           // when the cell is idle every sequence number was seen once, dropped or lost
@@ -292,9 +308,18 @@ module ykp_ul_wr_seq
       cover (u_wr.g_cell[0].u_cell.rewind_fire && u_wr.g_cell[0].u_cell.head_q !=
                           u_wr.g_cell[0].u_cell.front_q);
       cp_drop : cover (evt.dropped[0]);
-      cp_seen_after_loss : cover (lost_q[0] != '0 && ctl.rring_wr[0] != wr_index_q[0]);
     end
   end
+
+  // A record seen after a loss lies beyond the depth at which the cover solver finishes, so the
+  // witness task asserts that it never happens and expects the bounded search to find a trace.
+`ifdef WITNESS
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      ap_no_record_after_loss : assert (!(lost_q[0] != '0 && ctl.rring_wr[0] != wr_index_q[0]));
+    end
+  end
+`endif
 
   logic unused;
   assign unused = ^{awlen, awsize, awburst, awlock, awcache, awprot, awqos, wstrb, issued_q, evt.item_done,
