@@ -202,6 +202,9 @@ module ykp_ul_rd_chk
     ap_abort_no_read :
     assert property (@(posedge clk) disable iff (!rst_n) abort[c] |-> !(grid_take && grid_cell == cell_t'(c)));
 
+    ap_busy_open :
+    assert property (@(posedge clk) disable iff (!rst_n) open_q[c] != '0 |-> busy[c]);
+
     ap_abort_drained :
     assert property (@(posedge clk) disable iff (!rst_n) quiet_q[c] == QuietW'(DrainBound) |-> !busy[c]);
   end
