@@ -253,7 +253,7 @@ coverage:
 
 # formal: the SymbiYosys harnesses, work folders under build/formal
 FORMAL_HARNESSES := ykp_sched_deficit ykp_rpt_seq ykp_smem_halves ykp_host_abort ykp_fft_feed_shift
-UL_FORMAL_HARNESSES := ykp_ul_sched_deficit ykp_ul_rd_credit
+UL_FORMAL_HARNESSES := ykp_ul_sched_deficit ykp_ul_rd_credit ykp_ul_rd_abort ykp_ul_wr_seq
 
 formal:
 	$(PYTHON) dv/formal.py $(FORMAL_HARNESSES:%=formal/%.sby) $(UL_FORMAL_HARNESSES:%=formal/%.sby)

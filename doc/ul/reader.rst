@@ -63,4 +63,4 @@ Parameters
 Verification
 ------------
 
-The unit testbench (``dv/unit/ul_rd``) fires random items of both cells (1 to 100 resource blocks, normal and extended CP, shortened, both slots, grids placed so that reads cross 4 KB) against a memory model with random latency up to 100 cycles, interleaved IDs, random ``rvalid`` gaps and injected read errors, with random backpressure on both streams and on ``rdstat``. Host fetches run alongside. Every grid burst is compared with the read order computed independently in ``gen_ul_rd.py``, and every beat, pass, ``last`` flag and read status with the same model. The bench also aborts cell 1 three times and resets the unit in mid-traffic. The checker ``ykp_ul_rd_chk`` is bound in every run. The formal harness ``formal/ykp_ul_rd_credit`` checks, at 32 beats of buffer, that a grid read is issued only when the beats reserved and not yet gone leave room for all its beats, and that the credit register matches that count. It is a bounded proof of 17 cycles from reset.
+The unit testbench (``dv/unit/ul_rd``) fires random items of both cells (1 to 100 resource blocks, normal and extended CP, shortened, both slots, grids placed so that reads cross 4 KB) against a memory model with random latency up to 100 cycles, interleaved IDs, random ``rvalid`` gaps and injected read errors, with random backpressure on both streams and on ``rdstat``. Host fetches run alongside. Every grid burst is compared with the read order computed independently in ``gen_ul_rd.py``, and every beat, pass, ``last`` flag and read status with the same model. The bench also aborts cell 1 three times and resets the unit in mid-traffic. The checker ``ykp_ul_rd_chk`` is bound in every run. The formal harness ``formal/ykp_ul_rd_credit`` checks, at 32 beats of buffer, that a grid read is issued only when the beats reserved and not yet gone leave room for all its beats, and that the credit register matches that count. It is a bounded proof of 17 cycles from reset. The harness ``formal/ykp_ul_rd_abort`` checks, at 12 beats of buffer with items of one resource block, no host fetches and every stream ready, that no grid read of a cell is chosen while its abort is high, as a bounded proof of 32 cycles from reset. Its cover statements reach an abort with reads of both cells open, and a cell let go after beats of it were thrown away. The checker asserts in every simulation that a cell is busy while any of its grid reads is open, and that once an aborting cell has no grid read or host fetch open, ``rd_busy`` of the cell falls within 262 cycles in which every stream is ready (the return buffer's 256 beats plus six). That bound is not proved, because at 12 beats of buffer the solver did not finish the first step at which the harness can reach it (step 20), in bounded or unbounded mode.

@@ -62,6 +62,8 @@ Not built yet: the throughput cases (a) and (b) over 40 subframes, the isolation
 Proofs, coverage and mutants
 ----------------------------
 
-``make formal`` proves the scheduler's deficit and join-wait bounds without bound (``ykp_ul_sched_deficit``, at four resource blocks per quantum) and that no grid read is issued without room for all its beats in the return buffer, to depth 17 (``ykp_ul_rd_credit``, a 32-beat buffer and items of 1 and 2 resource blocks). The writer's sequence harness (``ykp_ul_wr_seq``: the write index moves only onto a slot written OKAY, no sequence number before its production, nothing lost or duplicated when idle) passes its bounded proof to depth 20 but one of its cover statements was not reached, so it runs outside ``make formal``. The bound checkers of the scheduler, reader and writer carry concurrent assertions of the deficit bound, the credits, the sequence steps and the ring write index, which run in every simulation.
+``make formal`` proves the scheduler's deficit and join-wait bounds without bound (``ykp_ul_sched_deficit``, at four resource blocks per quantum) and that no grid read is issued without room for all its beats in the return buffer, to depth 17 (``ykp_ul_rd_credit``, a 32-beat buffer and items of 1 and 2 resource blocks). ``ykp_ul_rd_abort`` checks to depth 32 that no grid read of a cell is chosen while its abort is high (a 12-beat buffer, items of one resource block, no host fetches, every stream ready). The writer's sequence harness ``ykp_ul_wr_seq`` checks to depth 20 that the write index moves only onto a slot written OKAY with a newer record, that no sequence number is seen before its production, that the records seen are numbered 0, 1, 2 and so on while none is dropped or lost, and that nothing is lost or duplicated when the cell is idle. Its cover task reaches an error response, a drop and a rewrite within 24 steps. A record seen after a loss lies about 29 steps deep, beyond what the cover solver finished, so a witness task asserts that it never happens and must find a trace that breaks the assertion within 40 steps, with cell 0 alone, skip notes, a memory that takes every write at once and software that reads every record at once.
+
+The drain after an abort (``rd_busy`` low within the return buffer's beats plus six cycles of ready streams once no read or fetch of the cell is open) is asserted in the reader's checker in simulation only. The solver did not finish the first step at which the harness can reach that bound, in bounded or unbounded mode. The writer's drain after an abort is not proved. The bound checkers of the scheduler, reader and writer carry concurrent assertions of the deficit bound, the credits, the abort rules of the reader, the sequence steps and the ring write index, which run in every simulation.
 
 ``make coverage`` measures line and branch coverage of the uplink RTL under Verilator over the uplink tests and the cover points of ``dv/ul/tb/ykp_ul_tb_cover.sv`` (every L and G, hopping, shortening, extended CP, phase lists, each error row, an abort with each unit busy, a full ring). ``make mutants`` runs the rows of ``dv/ul/mutants/mutants.tsv`` that its README lists. ``make accuracy-ul`` runs 1,000 generated allocations against the floating-point model outside CI (``dv/ul/README.rst``).

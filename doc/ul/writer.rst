@@ -100,4 +100,4 @@ Parameters
 Verification
 ------------
 
-The unit testbench (``dv/unit/ul_wr``) draws a script of 400 entries over both cells (items with one to eight output bursts of 3 to 12 beats placed so that many cross 4 KB, skip notes, summaries and descriptor errors) and drives it against a memory model with random ready signals, responses reordered between the IDs with latency up to 150 cycles, and injected errors on output and record writes. A software model advances ``RRING_RD`` with random lag and reads each record when ``RRING_WR`` passes it. Every record is compared with the one computed from its entry, sequence numbers must increase, and every sequence number must be seen, dropped or lost. Output data is compared at the end. The bench aborts cell 1 up to three times. The checkers ``ykp_ul_wr_chk`` and ``ykp_ul_wr_cell_chk`` are bound in every run. The formal harness ``formal/ykp_ul_wr_seq`` checks, with notes only and two records of queue and two writes in flight per cell, that ``RRING_WR`` steps one slot at a time onto a slot written OKAY with a newer record of the cell, that no sequence number is seen before it is produced, and that seen, dropped and lost records add up to the records produced whenever the cell is idle. It is a bounded proof of 20 cycles from reset.
+The unit testbench (``dv/unit/ul_wr``) draws a script of 400 entries over both cells (items with one to eight output bursts of 3 to 12 beats placed so that many cross 4 KB, skip notes, summaries and descriptor errors) and drives it against a memory model with random ready signals, responses reordered between the IDs with latency up to 150 cycles, and injected errors on output and record writes. A software model advances ``RRING_RD`` with random lag and reads each record when ``RRING_WR`` passes it. Every record is compared with the one computed from its entry, sequence numbers must increase, and every sequence number must be seen, dropped or lost. Output data is compared at the end. The bench aborts cell 1 up to three times. The checkers ``ykp_ul_wr_chk`` and ``ykp_ul_wr_cell_chk`` are bound in every run. The formal harness ``formal/ykp_ul_wr_seq`` checks, with notes only and two records of queue and two writes in flight per cell, that ``RRING_WR`` steps one slot at a time onto a slot written OKAY with a newer record of the cell, that no sequence number is seen before it is produced, that records are seen numbered 0, 1, 2 and so on while none is dropped or lost, and that seen, dropped and lost records add up to the records produced whenever the cell is idle. It is a bounded proof of 20 cycles from reset. A witness task of the same harness finds a record written OKAY and seen after a lost one, at step 29.
