@@ -6,6 +6,7 @@ module ykp_ul_host_check
 );
 
   localparam int unsigned SlotBits = 128;
+  localparam int unsigned MinNzc = 31;
 
   logic [MaxLayers-1:0] layer_used;
   logic [MaxLayers-1:0] out_aligned;
@@ -90,8 +91,11 @@ module ykp_ul_host_check
       end
     end
 
+    // the reference generator's reciprocal of N_ZC needs N_ZC of at least 31, the smallest length
+    // of a base sequence of three resource blocks
     assign root_ok = alloc.num_rb < RbW'(3) || (alloc.slot[s].root != '0
-        && alloc.slot[s].root < alloc.slot[s].nzc && ScW'(alloc.slot[s].nzc) < width);
+        && alloc.slot[s].root < alloc.slot[s].nzc && alloc.slot[s].nzc >= NzcW'(MinNzc)
+        && ScW'(alloc.slot[s].nzc) < width);
 
     assign slot_ok[s] = band_end <= (RbW + 1)'(MaxRb) && shift_ok == '1 && pair_ok == '1 && root_ok;
   end

@@ -365,7 +365,7 @@ An allocation record is 64 bytes, four 128-bit words. Word w holds bits [128w+12
      - phase list
      - for N of 1 or 2: value n in bits [64+2n+1:64+2n], code c meaning φ(n) = 2c − 3
 
-An allocation is invalid when any of these hold: N is 0 or over 100; L is 0 or over 4; G is not 1, 2, 3, 4 or 6; L is over G; S is even or outside 3 to 15; in either slot, the first resource block plus N is over 100, a cyclic shift of a layer below L is over 11, or two layers below L have cyclic shifts whose difference modulo 12 is not a non-zero multiple of 12/G; for N of 3 or more in either slot, q is 0 or not below N_ZC, or N_ZC is not below M; an output address of a layer below L is not 16-byte aligned. Fields of layers from L up are ignored.
+An allocation is invalid when any of these hold: N is 0 or over 100; L is 0 or over 4; G is not 1, 2, 3, 4 or 6; L is over G; S is even or outside 3 to 15; in either slot, the first resource block plus N is over 100, a cyclic shift of a layer below L is over 11, or two layers below L have cyclic shifts whose difference modulo 12 is not a non-zero multiple of 12/G; for N of 3 or more in either slot, q is 0 or not below N_ZC, or N_ZC is below 31 or not below M; an output address of a layer below L is not 16-byte aligned. Fields of layers from L up are ignored.
 
 Grid and base sequence
 ----------------------

@@ -96,7 +96,7 @@ def allocation_valid(alloc):
         shifts = slot["shift"][:layers]
         if any(shift > 11 for shift in shifts) or not common.separable(shifts, spacing):
             return False
-        if num_rb >= 3 and (slot["root"] == 0 or slot["root"] >= slot["nzc"] or slot["nzc"] >= m):
+        if num_rb >= 3 and (slot["root"] == 0 or slot["root"] >= slot["nzc"] or slot["nzc"] < 31 or slot["nzc"] >= m):
             return False
     return all(alloc["out_addr"][layer] % 16 == 0 for layer in range(layers))
 

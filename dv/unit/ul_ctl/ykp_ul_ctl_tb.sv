@@ -325,11 +325,14 @@ module ykp_ul_ctl_tb;
       int first = (n <= 100) ? $urandom % (101 - n) : 0;
       int start = $urandom % 12;
       int m = 12 * n;
-      int nzc = (m > 2) ? 2 + $urandom % (m - 2) : 2;
+      int nzc = (m > 31) ? 31 + $urandom % (m - 31) : 2;
       int q = 1 + $urandom % (nzc - 1);
       if (defect == 7 && s == $urandom % 2) first = 101 - n + $urandom % 10;
       if (defect == 8 && n >= 3 && s == $urandom % 2) q = ($urandom % 2) ? 0 : nzc + $urandom % 3;
-      if (defect == 9 && n >= 3 && s == $urandom % 2) nzc = m + $urandom % 5;
+      if (defect == 9 && n >= 3 && s == $urandom % 2) begin
+        nzc = ($urandom % 2) ? m + $urandom % 5 : 2 + $urandom % 29;
+        q = 1;
+      end
       a[base+:7] = 7'(first);
       for (int k = 0; k < 4; k++) begin
         int sh = (start + step * k) % 12;
@@ -373,7 +376,7 @@ module ykp_ul_ctl_tb;
           if (d == 0 || d % (12 / g) != 0) return 0;
         end
       end
-      if (n >= 3 && (q == 0 || q >= nzc || nzc >= 12 * n)) return 0;
+      if (n >= 3 && (q == 0 || q >= nzc || nzc < 31 || nzc >= 12 * n)) return 0;
     end
     return 1;
   endfunction
