@@ -147,9 +147,9 @@ accuracy-ul:
 
 # mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
 MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
-# the uplink units whose rows are all killed; the reader, reference generator and estimator each keep a
-# survivor without a catching test or a proof (dv/ul/mutants/README.rst)
-UL_MUTANT_UNITS ?= host sched wr mmse eq
+# the uplink units whose rows are all killed; the reader and the reference generator each keep a survivor
+# without a catching test or a proof (dv/ul/mutants/README.rst)
+UL_MUTANT_UNITS ?= host sched wr mmse eq chest
 MUTANT_JOBS ?= $(shell expr $$(nproc) / 2)
 
 mutants:
