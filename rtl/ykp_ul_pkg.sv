@@ -286,4 +286,24 @@ package ykp_ul_pkg;
     return ext_cp ? SymbolW'(5) : SymbolW'(6);
   endfunction
 
+  // address sum in carry-select segments, because a ripple over all 40 bits does not meet the clock
+  localparam int unsigned AddrSegmentW = 10;
+  localparam int unsigned AddrSegments = AxiAddrW / AddrSegmentW;
+
+  function automatic addr_t add_address(input addr_t a, input addr_t b);
+    addr_t sum;
+    logic carry;
+    logic [AddrSegmentW:0] plain;
+    logic [AddrSegmentW:0] carried;
+    carry = 1'b0;
+    for (int k = 0; k < AddrSegments; k++) begin
+      plain = (AddrSegmentW + 1)'(a[k*AddrSegmentW+:AddrSegmentW])
+          + (AddrSegmentW + 1)'(b[k*AddrSegmentW+:AddrSegmentW]);
+      carried = plain + 1'b1;
+      sum[k*AddrSegmentW+:AddrSegmentW] = carry ? carried[AddrSegmentW-1:0] : plain[AddrSegmentW-1:0];
+      carry = carry ? carried[AddrSegmentW] : plain[AddrSegmentW];
+    end
+    return sum;
+  endfunction
+
 endpackage

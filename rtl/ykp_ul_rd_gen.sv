@@ -66,7 +66,7 @@ module ykp_ul_rd_gen
 
   assign item_ready = !queue_valid_q;
   assign queue_keep = queue_valid_q && !abort[queue_q.cell_id] && !queue_pop;
-  assign push_keep = item_valid && item_fire && !abort[item.cell_id];
+  assign push_keep  = item_valid && item_fire && !abort[item.cell_id];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,26 +77,6 @@ module ykp_ul_rd_gen
       if (push_keep) queue_q <= new_item;
     end
   end
-
-  // address sums in carry-select segments, because a ripple over all 40 bits does not meet the
-  // clock.
-  localparam int unsigned SegmentW = 10;
-  localparam int unsigned Segments = AxiAddrW / SegmentW;
-
-  function automatic addr_t add_address(input addr_t a, input addr_t b);
-    addr_t sum;
-    logic carry;
-    logic [SegmentW:0] plain;
-    logic [SegmentW:0] carried;
-    carry = 1'b0;
-    for (int k = 0; k < Segments; k++) begin
-      plain = (SegmentW + 1)'(a[k*SegmentW+:SegmentW]) + (SegmentW + 1)'(b[k*SegmentW+:SegmentW]);
-      carried = plain + 1'b1;
-      sum[k*SegmentW+:SegmentW] = carry ? carried[SegmentW-1:0] : plain[SegmentW-1:0];
-      carry = carry ? carried[SegmentW] : plain[SegmentW];
-    end
-    return sum;
-  endfunction
 
   // walk over passes, chunks and data symbols
   typedef enum logic [2:0] {

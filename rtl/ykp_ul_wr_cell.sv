@@ -397,26 +397,6 @@ module ykp_ul_wr_cell
     end
   end
 
-  // address sum in carry-select segments, because a ripple over all 40 bits does not meet the
-  // clock.
-  localparam int unsigned SegmentW = 10;
-  localparam int unsigned Segments = AxiAddrW / SegmentW;
-
-  function automatic addr_t add_address(input addr_t a, input addr_t b);
-    addr_t sum;
-    logic carry;
-    logic [SegmentW:0] plain;
-    logic [SegmentW:0] carried;
-    carry = 1'b0;
-    for (int k = 0; k < Segments; k++) begin
-      plain = (SegmentW + 1)'(a[k*SegmentW+:SegmentW]) + (SegmentW + 1)'(b[k*SegmentW+:SegmentW]);
-      carried = plain + 1'b1;
-      sum[k*SegmentW+:SegmentW] = carry ? carried[SegmentW-1:0] : plain[SegmentW-1:0];
-      carry = carry ? carried[SegmentW] : plain[SegmentW];
-    end
-    return sum;
-  endfunction
-
   // ring state
   logic [RingIdxW-1:0] rring_wr_q;
   logic [RingIdxW-1:0] rring_rd_q;
