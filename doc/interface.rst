@@ -447,6 +447,8 @@ A record is four little-endian 64-bit words. Word 0 is common:
      - tag
      - tag of the descriptor
 
+Bits that no field names are written as zero.
+
 Detection record:
 
 .. list-table::
