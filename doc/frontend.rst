@@ -54,7 +54,7 @@ Subframe markers and skew
 
 Each cell counts the markers of its antenna-0 stream in ``arm.subframe[c]``, which resets to 0xFFFF and wraps. ``arm.marker[c]`` is high in the cycle whose clock edge advances the count, which is the cycle after the marker beat is on the lane.
 
-A marker of antenna a (1, 2 or 3) is matched to an antenna-0 marker when its skew is at most 64. The skew is the number of antenna-a beats after the earlier of the two marker beats, up to and including the later one. Two markers in the same cycle have skew 0. Each antenna-0 marker matches at most one marker per antenna. A marker of antenna a that cannot be matched, because it comes more than 64 beats after the antenna-0 marker, because it is a second marker in the window, or because no antenna-0 marker follows within 64 of its beats, is a stream error. It pulses ``stat.stream_error[c]`` and is otherwise ignored. When several streams of a cell fail in one cycle, the pulse is counted once.
+A marker of antenna a (1, 2 or 3) is matched to an antenna-0 marker when its skew is at most 64. The skew is the number of antenna-a beats after the earlier of the two marker beats, up to and including the later one. Beats are counted by cycle. An antenna-a beat in the cycle of the earlier marker does not count, and one in the cycle of the later marker does. Two markers in the same cycle have skew 0. Each antenna-0 marker matches at most one marker per antenna. A marker of antenna a that cannot be matched, because it comes more than 64 beats after the antenna-0 marker, because it is a second marker in the window, or because no antenna-0 marker follows within 64 of its beats, is a stream error. It pulses ``stat.stream_error[c]`` and is otherwise ignored. When several streams of a cell fail in one cycle, the pulse is counted once.
 
 Occasion start
 ~~~~~~~~~~~~~~

@@ -107,7 +107,7 @@ Sample lanes
 
 Lane L carries cell L/2 and the antennas 2(L mod 2) and 2(L mod 2)+1, time-shared beat by beat in any order. A beat whose ``tuser[2]`` differs from L/2 or whose ``tuser[1]`` differs from L mod 2 is dropped and counted in the lane's ``LANE_ERRORS`` register. The radio cannot be stalled, so ``tready`` is high whenever the block is out of reset. Samples arrive at 30.72 Msps per antenna, so a lane averages 0.768 beats per clock and the block accepts one beat per clock on every lane.
 
-``tuser[3]`` marks the first sample of a subframe on that antenna stream. Each cell counts the markers of its antenna-0 stream in the 16-bit ``SUBFRAME`` register, which wraps. The first marker after reset gives count 0. The radio keeps the four streams of a cell within 64 beats of each other. A marker on another antenna that arrives more than 64 of that antenna's beats away from the antenna-0 marker of the same subframe is counted in ``CNT_STREAM_ERROR`` and ignored.
+``tuser[3]`` marks the first sample of a subframe on that antenna stream. Each cell counts the markers of its antenna-0 stream in the 16-bit ``SUBFRAME`` register, which wraps. The first marker after reset gives count 0. The radio keeps the four streams of a cell within 64 beats of each other. A marker on another antenna that arrives more than 64 of that antenna's beats away from the antenna-0 marker of the same subframe is counted in ``CNT_STREAM_ERROR`` and ignored. A beat of that antenna in the cycle of the earlier of the two markers does not count, and one in the cycle of the later marker does.
 
 AXI master
 ----------
