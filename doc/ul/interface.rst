@@ -395,7 +395,7 @@ An item's record is produced only after every output write of the item has been 
 
 Each cell has a report queue of eight records that wait for their first write, and up to eight record writes of the cell can be outstanding, so a cell can hold 16 records whose writes have not been answered. A record holds its entry in the queue from its production until its write is issued, and its slot in the ring from then until its write is answered OKAY and counted, or until it is lost. A write that is answered after an earlier error of the cell, and is therefore made again, keeps both. A record that is produced while the queue is full, or that finds the ring full when it is next to be written, is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. A record whose write is issued in the cycle of the drop counts as the next one. The flag is set when a record is written or written again, and stays pending until a record that carries it is answered OKAY and counted, so a lost record never takes the flag with it. The dropped record keeps its sequence number. The block never stalls the pipeline or the other cell for a record.
 
-A record write answered with an error is lost: its sequence number is not used again, ``CNT_RPT_ERROR`` counts it, and ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set. ``RRING_WR`` stays at the failed slot. The records behind it whose writes were already issued are written again, in order, starting at the failed slot, once every outstanding record write of the cell has been answered. So the slots below ``RRING_WR`` hold records in increasing sequence order, and a slot is never stale once ``RRING_WR`` has passed it. Software sees a lost record as a gap in the sequence numbers that neither ``CNT_DROPPED`` nor an overflow flag accounts for.
+A record write answered with an error is lost: its sequence number is not used again, ``CNT_RPT_ERROR`` counts it, and ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set. ``RRING_WR`` stays at the failed slot. The records behind it whose writes were already issued are written again, in order, starting at the failed slot, once every outstanding record write of the cell has been answered. A record write decided in the cycle of the error response is raised in the next cycle. It counts as one of the writes behind the error, and its record is written again with theirs. So the slots below ``RRING_WR`` hold records in increasing sequence order, and a slot is never stale once ``RRING_WR`` has passed it. Software sees a lost record as a gap in the sequence numbers that neither ``CNT_DROPPED`` nor an overflow flag accounts for.
 
 A record is four little-endian 128-bit words. Word 0 is common:
 

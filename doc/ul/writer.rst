@@ -59,7 +59,7 @@ Up to eight record writes of a cell can be outstanding. A record is written to s
 Record write errors
 -------------------
 
-A record write answered with an error raises ``report_error``, and the record is lost. ``RRING_WR`` stays at the failed slot. No further record of the cell is issued until every outstanding record write of the cell has been answered. The responses in that interval do not move ``RRING_WR``. A write among them answered with an error also loses its record, and its record is skipped in the rewrite. The remaining records are then written again in order, from the failed slot on. If a lost record carried the overflow flag, the flag moves to the next record written.
+A record write answered with an error raises ``report_error``, and the record is lost. ``RRING_WR`` stays at the failed slot. No further record of the cell is issued until every outstanding record write of the cell has been answered. A record write decided in the cycle of the error response is raised in the next cycle. It counts as one of the writes behind the error, and its record is written again with theirs. The responses in that interval do not move ``RRING_WR``. A write among them answered with an error also loses its record, and its record is skipped in the rewrite. The remaining records are then written again in order, from the failed slot on. If a lost record carried the overflow flag, the flag moves to the next record written.
 
 Abort
 -----
