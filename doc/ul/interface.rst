@@ -93,7 +93,7 @@ Every transfer is an INCR burst of 128-bit beats (``axsize`` 4) with ``axlock`` 
 
 Reads use two IDs. ID 1 carries descriptor and allocation reads of both cells, and ID 0 carries every grid read. Grid reads are bursts of at most 48 beats. The block accepts read data of the two IDs interleaved beat by beat, as AXI4 allows. Several bursts of either ID can be outstanding. Writes carry the cell as ``awid``: output bursts of at most 12 beats and record writes of four beats. Write data follows the order of the write addresses, and ``awvalid`` of a burst is never later than its first ``wvalid``. Several writes of each cell can be outstanding.
 
-Both cells share every channel, and the order of their bursts on a channel is free.
+Both cells share every channel, and the order of their bursts on a channel is free. A cell whose write responses are held back keeps its bursts in the shared output buffer and can stall the pipeline for both cells.
 
 Registers
 ---------

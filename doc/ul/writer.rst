@@ -10,7 +10,7 @@ Output beats are collected in a buffer of 64 beats until the burst's ``last`` be
 
 Address and data are registered. Every address handshake that is granted pushes a job into a queue of four, and the data side reads the job's beats from the output buffer or the record memory, two cycles later, through a skid of four into the ``w`` register. ``awvalid`` of a burst is therefore high at least two cycles before its first ``wvalid``. ``bready`` is high in every cycle after the first one out of reset.
 
-The two cells take turns on the address channel. Within a cell, an output piece and a record write take turns when both are ready. A cell issues a write only if its response list of 16 entries has room.
+The two cells take turns on the address channel. Within a cell, an output piece and a record write take turns when both are ready. A cell issues a write only if its response list of 16 entries has room. A cell whose write responses are held back keeps its bursts in the shared output buffer and can stall the pipeline for both cells.
 
 Entries and figures
 -------------------
