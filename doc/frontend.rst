@@ -61,7 +61,7 @@ Occasion start
 
 ``arm.arm_ready[c]`` is ``rst_n`` and not ``arm.abort[c]`` and no occasion armed in the cell. It does not depend on ``arm_valid``. The arm transfer happens in the cycle in which both are high, and the armed occasion is seen by marker processing from the next cycle.
 
-The armed occasion with start subframe S starts at the antenna-0 marker whose count becomes S. At that marker the capture takes its halves (see Halves) and antenna 0 starts. Antenna a starts at its own marker matched to that antenna-0 marker. A marker that comes before the antenna-0 marker starts the stream tentatively, provided that the occasion was armed at that time. The stream is kept if the antenna-0 marker matches it and the capture starts, and is dropped otherwise. A stream that is still busy with a previous capture when its marker arrives, or whose marker is a stream error, does not start, and the capture then ends at its deadline. A stream is busy until the last word of the previous capture for its antenna has been written, which is some cycles after its last input sample.
+The armed occasion with start subframe S starts at the antenna-0 marker whose count becomes S. At that marker the capture takes its halves (see Halves) and antenna 0 starts. Antenna a starts at its own marker matched to that antenna-0 marker. A marker that comes before the antenna-0 marker starts the stream tentatively, provided that the occasion was armed at that time. The stream is kept if the antenna-0 marker matches it and the capture starts, and is dropped otherwise. A stream that is still busy with a previous capture when its marker arrives, or whose marker is a stream error, does not start, and the capture then ends at its deadline. A stream is busy until the last word of the previous capture for its antenna has been written, which is at most 79 cycles after its last input sample.
 
 An occasion of the short sequence is always captured with one repetition. Let s0 = sample offset + CP length. The stream filters its samples from index p0 = max(s0 − L, 0) to index p0 + E, and discards the rest. The constants are:
 
