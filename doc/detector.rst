@@ -69,7 +69,7 @@ All comparisons in this section are exact integer comparisons. Let p be a PDP po
 
 A point is below the pre-threshold when p·M·256 < P·T. The noise sum N is the sum of the points below, and C is their count (0 to M). The reported noise is floor(N / C), or 0 when C = 0, computed by a restoring division with one quotient bit per cycle.
 
-A point p reaches the group threshold when 256·p·C ≥ A·N, that is p ≥ (A/256)·(N/C) with the exact quotient. A root whose largest point does not reach it has no detection and skips the evaluation. When C = 0 every point reaches it.
+A point p reaches the group threshold when C > 0 and 256·p·C ≥ A·N, that is p ≥ (A/256)·(N/C) with the exact quotient. When C = 0 (no point below the pre-threshold, as in an all-zero profile) the root has no noise estimate and no point reaches the threshold. A root whose largest point does not reach it has no detection and skips the evaluation, and it still counts as a completed root in the summary.
 
 Windows
 ~~~~~~~
@@ -124,8 +124,8 @@ Window decision
 
 Let q be the peak of window v, at point n, with the occasion's exponent e (``root_exp``, signed) and noise values N and C of the root. The window detects when all of the following hold:
 
-1. q reaches the group threshold: 256·q·C ≥ A·N.
-2. q reaches the absolute threshold B (the 32-bit ``THRESH_B``): q·2^e ≥ B. For e ≥ 0 this is evaluated as q ≥ ceil(B / 2^e); for e < 0 as q ≥ B·2^(−e), which no point reaches once B·2^(−e) ≥ 2^32.
+1. q reaches the group threshold: C > 0 and 256·q·C ≥ A·N.
+2. q is not zero and reaches the absolute threshold B (the 32-bit ``THRESH_B``): q·2^e ≥ B. For e ≥ 0 this is evaluated as q ≥ max(1, ceil(B / 2^e)); for e < 0 as q ≥ max(1, B·2^(−e)), which no point reaches once B·2^(−e) ≥ 2^32. A window whose peak is zero therefore never detects, whatever ``THRESH_A``, ``THRESH_B`` and ``SIDELOBE`` are.
 3. q is not a sidelobe. Window v is tested against three windows: its neighbours v−1 and v+1, where window 0 has the neighbours W−1 and 1 and window W−1 the neighbours W−2 and 0 (with W = 1 the only neighbour is window 0 itself, with W = 2 both neighbours are the other window), and the strongest window of the root other than v. A window w with peak q' at point n' rejects q when w is stronger than v and 2^8·T·q < E(d)·q', with d = min(abs(n − n'), M − abs(n − n')) the cyclic distance, E the sidelobe envelope below and T the tolerance of the root. Window w is stronger than v when q' > q, or q' = q and w < v, so of two equal peaks one point apart only the lower window can be reported. T is min(2^16 − 1, floor(2^20 / S)) for the ``SIDELOBE`` field S (unsigned 8.8), computed after the accept by a restoring division with one quotient bit per cycle, so T/2^12 approximates 1/S. With S = 0 no window is rejected, and neither with W = 1 (and so with Ncs = 0).
 
 The strongest window is found during the noise phase from the two strongest window peaks that each lane of the pass has written (a window across point M/2 has a part in each lane and counts once, with its larger part). The test therefore costs no cycles and is bounded per root, whatever the number of windows within reach of a strong UE.

@@ -171,6 +171,7 @@ module ykp_det
   logic buf_free_q;
   logic slot_free_q;
   logic group_pass;
+  logic evaluate_q;
   logic noise_last;
   logic eval_done;
   logic eval_reads_done;
@@ -224,7 +225,7 @@ module ykp_det
           read_q <= '0;
           if (noise_last) begin
             step_q  <= '0;
-            state_q <= (group_pass && windows_q != '0) ? DetEval : DetFinish;
+            state_q <= (group_pass && evaluate_q) ? DetEval : DetFinish;
           end
         end
         DetEval: begin
@@ -506,7 +507,13 @@ module ykp_det
       .product(group_product)
   );
 
-  assign group_pass  = (ThreshProdW'({group_product, 8'h00}) >= thresh_a_sum_q);
+  assign group_pass = (ThreshProdW'({group_product, 8'h00}) >= thresh_a_sum_q);
+
+  // a root with no point below the pre-threshold has no noise estimate and is not evaluated,
+  // because its group test is 0 >= 0 for every point
+  always_ff @(posedge clk) begin
+    evaluate_q <= (windows_q != '0) && (noise_count_q != '0);
+  end
 
   assign table_rd_en = (state_q == DetEval) && !eval_reads_done;
 

@@ -170,7 +170,8 @@ module ykp_det_setup
     if (noise) thresh_a_sum_q <= factor_product;
   end
 
-  // B compares with peak * 2^exp, so it is scaled by the exponent once per root
+  // B compares with peak * 2^exp, so it is scaled by the exponent once per root. The level is at
+  // least 1 so that a zero peak never detects, as it would with B = 0.
   logic [  ExpW-1:0] exp_magnitude_q;
   logic [LimitW-1:0] b_mask_q;
   logic [LimitW-1:0] b_sum_q;
@@ -181,7 +182,8 @@ module ykp_det_setup
     b_mask_q <= (LimitW'(1) << exp_magnitude_q) - 1'b1;
     b_sum_q <= {1'b0, thresh_b} + b_mask_q;
     b_shifted_q <= {{PdpW{1'b0}}, thresh_b} << exp_magnitude_q;
-    if (!job.root_exp[ExpW-1]) b_level_q <= b_sum_q >> exp_magnitude_q;
+    if (thresh_b == '0) b_level_q <= LimitW'(1);
+    else if (!job.root_exp[ExpW-1]) b_level_q <= b_sum_q >> exp_magnitude_q;
     else if (b_shifted_q[2*PdpW-1:PdpW] != '0) b_level_q <= LimitW'(2 ** PdpW);
     else b_level_q <= LimitW'(b_shifted_q);
   end

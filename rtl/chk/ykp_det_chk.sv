@@ -13,6 +13,7 @@ module ykp_det_chk
     input logic [GuardW-1:0] guard_cfg_q,
     input strong_t [1:0] strongest_q,
     input logic [WindowCountW-1:0] windows_q,
+    input logic [CountPtsW-1:0] noise_count_q,
     input logic lane_init
 );
 
@@ -131,6 +132,11 @@ module ykp_det_chk
       rec.det_valid && rec.det_rec.rec_type == RecDetection |->
       rec.det_rec.payload[0][RootPosW-1:0] > last_preamble_q[RootPosW-1:0] || last_preamble_q[RootPosW])
   else $error("detections out of preamble order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec.det_valid && rec.det_rec.rec_type == RecDetection |->
+      noise_count_q != '0 && rec.det_rec.payload[1][PdpW-1:0] != '0)
+  else $error("detection without a noise estimate or with a zero peak");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rec.det_valid |-> rec.det_rec.rec_type inside {RecDetection, RecSummary})
