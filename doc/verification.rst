@@ -132,6 +132,14 @@ The interface specification leaves the order of records of different occasions o
      - an occasion refused during a 24-root two-repetition capture, whose incomplete summary falls between that capture's detections: records matched per occasion, none after its summary
    * - ``perf_join_w15``
      - weights 15, cell 1 at 64 roots running alone before cell 0 starts: whenever cell 0 becomes eligible, at most two items of cell 1 (the one in the output register and one grant) pass before its first, and its records stay within 80,000 cycles
+   * - ``perf_weight_short_9_6``
+     - ``WEIGHT`` 9 on cell 1 and 6 on cell 0, both at 64 short roots from the same subframe with noise and two UEs each: every record against the model, and cell 1's records within 64,000 cycles of its occasion's last sample (both transforms, its 256 items with at most 169 of cell 0, the last detection and write, and 7 % for buffer waits)
+   * - ``perf_weight_short_14_2``
+     - as ``perf_weight_short_9_6`` at weights 14 and 2: cell 1 within 54,000 cycles (its time alone of about 42,600 cycles, cell 0's transform, at most 33 items of cell 0 and 13 % margin)
+   * - ``perf_weight_short_8_1``
+     - as ``perf_weight_short_9_6`` at weights 8 and 1: cell 1 within 54,000 cycles, derived as for ``perf_weight_short_14_2``
+   * - ``perf_weight_long_15_9``
+     - ``WEIGHT`` 15 on cell 1 and 9 on cell 0, both at 24 long roots, cell 0 transformed first: every record against the model, and cell 1 within 92,500 cycles (both transforms, its 96 items with at most 56 of cell 0, the last detection and write)
    * - ``perf_backlog``
      - cell 1 at 64 roots every millisecond with a different root list in every descriptor, its oldest occasion expired by each third ready one, cell 0 at 16 roots: the roots, preamble indices and records of every completed root of cell 1 against the model
    * - ``rpt_error``
