@@ -49,7 +49,7 @@ TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_roo
 	perf_weight_short_8_1 perf_weight_long_15_9
 TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
-DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half guard_cut far_sidelobe
+DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half guard_cut far_sidelobe silent_short silent_long silent_zero_thresholds
 ALL_TESTS = $(UNIT_TESTS:%=unit_%) $(UL_UNIT_TESTS:%=unit_%) $(TOP_TESTS:%=top_%) $(TOP_RESET_TESTS:%=reset_%) $(VERILATOR_TESTS:%=vl_%) \
 	$(DET_TESTS:%=det_%) $(UL_ALL_TESTS)
 TOP_SIM = $(call sim_run,dv/tb/tb.f,tb,$(SEED),)

@@ -66,7 +66,7 @@ Fixed-point model
 - forward FFT: normalization from the block peak, the halving count from the block energy, radix-2² decimation in frequency with the first h stages halving with ties to even, exact ±j, saturation of every butterfly output and twiddle product with the block's saturation mark, twiddles rounded to 16 bits and products rounded with ties to even, the block exponent h − s and the stored occupied bins;
 - scheduler: e_max over the antennas and repetitions, align_shift for each item, items in root, antenna, repetition order;
 - correlator: alignment, conjugate multiply, the two-path IFFT with its first split stage, the scaled and unscaled stages and the twiddle table, point power and saturating combine, and the total;
-- detector: pre-threshold, noise count and sum, group threshold by cross-multiplication, windows from K, Q(X) and B(X), peak search, thresholds A and B, the guard from ``GUARD`` cut to the window length, the sidelobe rule with the envelope E(d) computed from its formula, the interpolation and the timing advance;
+- detector: pre-threshold, noise count and sum, no detection for a root with no point below the pre-threshold or for a window whose peak is zero, group threshold by cross-multiplication, windows from K, Q(X) and B(X), peak search, thresholds A and B, the guard from ``GUARD`` cut to the window length, the sidelobe rule with the envelope E(d) computed from its formula, the interpolation and the timing advance;
 - records: detections in root and preamble order, then the summary, sequence numbers per cell and descriptor error records.
 
 Descriptor handling is modelled at the level the test cases need. An invalid descriptor gives an error record with code 1 when it is fetched. A valid descriptor is taken for capture when the previous occasion of the cell starts, and it is late (error code 2) when its start subframe does not lie ahead of that occasion's. The capture of each antenna runs from its marker matched to the antenna-0 marker of the start subframe to its sample p0 + E, counted in the beats that the block accepts, and it is closed as incomplete when a stream has not started or has not delivered that sample one subframe after the expected end. An occasion whose start marker arrives while the previous capture of the cell is open is not captured and gives an incomplete summary at its own deadline. An abort ends every occasion that was armed and not yet reported with an aborted summary and drops a descriptor not yet armed. The records of an occasion are placed after the error records produced before its capture ends plus an estimate of its processing time (the first transform, its IFFTs and its detection, with the other cell idle). Records beyond the ring size are dropped unless software drains the ring. Expiry, overrun, AXI error responses, reset and report-queue overflow are not modelled.
@@ -74,7 +74,7 @@ Descriptor handling is modelled at the level the test cases need. An invalid des
 Floating-point model
 --------------------
 
-``dv/model/ykp_float.py CASE.json [--lanes DIR]`` applies the method with exact arithmetic: CP removal at the descriptor's timing, mixing by the descriptor's frequency shift, decimation by ideal filtering (the in-band bins of the N-point DFT divided by the ratio), multiplication by the conjugate of the exact root spectrum, zero-padding by frequency into the M-point inverse transform, the PDP over antennas and repetitions, the noise as the mean below the pre-threshold, thresholds A and B, windows at their exact positions, the sidelobe rule and three-point interpolation. Its powers are in the units of the fixed-point PDP times 2^(2·e_max + 2K).
+``dv/model/ykp_float.py CASE.json [--lanes DIR]`` applies the method with exact arithmetic: CP removal at the descriptor's timing, mixing by the descriptor's frequency shift, decimation by ideal filtering (the in-band bins of the N-point DFT divided by the ratio), multiplication by the conjugate of the exact root spectrum, zero-padding by frequency into the M-point inverse transform, the PDP over antennas and repetitions, the noise as the mean below the pre-threshold (with no detection when no point is below it or a window's peak is zero), thresholds A and B, windows at their exact positions, the sidelobe rule and three-point interpolation. Its powers are in the units of the fixed-point PDP times 2^(2·e_max + 2K).
 
 ``dv/model/ykp_accuracy.py`` compares the two models over generated occasions (long and short, one or two roots, Ncs from 0 to 419, one to three UEs from −8 to 10 dB with random delay, frequency offset and a second tap, random input level) and over noise-only occasions. It prints every occasion whose detected sets differ and reports the match rate, the power and timing-advance differences of the common detections and the false-alarm rate per window against the accuracy targets. With ``--budget`` it also prints the error budget: for each stage (front end, forward FFT, root and IFFT, alignment and combining, detector) the fixed-point chain runs up to that stage and the floating-point method after it, and the peak power of the detections common with the floating-point model is compared in mean, rms, 99th percentile and largest difference. ``make accuracy`` prints the same budget for its signal occasions. With ``--delay-sweep STEPS`` it instead moves one UE at 20 dB over fractional delays of 0 to 10 samples and reports both models' timing advance and peak power.
 
@@ -166,6 +166,12 @@ The interface specification leaves the order of records of different occasions o
      - a strong UE whose true peak lies half a point before a window boundary, so that two equal points fall in adjacent windows, long and short at three shifts: exactly one preamble
    * - ``det_guard_cut``, ``det_far_sidelobe``
      - ``GUARD`` 3 with short and long Ncs 2 and ``GUARD`` 2 with short Ncs 1 and long Ncs 1 and 2, UEs at zero delay and at one point, each on its own shift except long Ncs 1 at shift 25, where the guard is cut to 0 and the shift position lies 0.46 points before the window, so that both models and the block report shift 26 (the limit the detector specification states for windows below G + 1 points); a UE far above threshold A on long Ncs 13 and short Ncs 2 without phantoms on the shifts around it; two UEs five shifts and 20 dB apart; delays of a whole number of points and a half, each with exactly one preamble
+   * - ``det_silent_short``
+     - every sample of cell 0's four antennas zero from before the start marker to the end of the capture, one short root at Ncs 15 and the reset thresholds: no detection record and a complete summary with no detections, against both models
+   * - ``det_silent_long``
+     - as ``det_silent_short`` with two long roots at Ncs 119
+   * - ``det_silent_zero_thresholds``
+     - as ``det_silent_short`` with ``THRESH_A`` and ``THRESH_B`` at 0
    * - ``vl_long_one_root``
      - ``long_one_root`` built and run under Verilator
 

@@ -561,7 +561,8 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
     noise_sum, count = noise_terms(pdp, total, regs["PRE_THRESH"])
     noise = noise_sum // count if count else 0
     thresh_a = regs["THRESH_A"]
-    if not reaches_group(pdp.max(), noise_sum, count, thresh_a):
+    # no point below the pre-threshold gives no noise estimate and so no detection
+    if count == 0 or not reaches_group(pdp.max(), noise_sum, count, thresh_a):
         return noise, []
     shifts, table = windows(nzc, m, ncs, root_pos)
     if not table:
@@ -578,6 +579,8 @@ def detect_root(pdp, total, exponent, root_pos, nzc, ncs, regs):
     tolerance = sidelobe_tolerance(sidelobe) if sidelobe else 0
     found = []
     for v, point, peak, start16 in peaks:
+        if peak == 0:
+            continue
         if not reaches_group(peak, noise_sum, count, thresh_a):
             continue
         if not reaches_absolute(peak, exponent, regs["THRESH_B"]):

@@ -61,9 +61,10 @@ def root_pdp(spectra, root, nzc, m):
 
 
 def noise_estimate(pdp, pre_thresh):
+    """Mean of the points below the pre-threshold, None when there is none."""
     level = pdp.mean() * pre_thresh
     quiet = pdp[pdp < level]
-    return quiet.mean() if quiet.size else 0.0
+    return quiet.mean() if quiet.size else None
 
 
 def window_geometry(nzc, m, ncs, root_pos):
@@ -104,6 +105,8 @@ def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
     if ncs >= 1:
         guard = min(guard, max(0, int(np.floor(ncs * m / nzc)) - 1))
     noise = noise_estimate(pdp, regs["PRE_THRESH"] / 256.0)
+    if noise is None:
+        return 0.0, []
     threshold_a = noise * regs["THRESH_A"] / 256.0
     sidelobe = regs["SIDELOBE"] / 256.0
     if pdp.max() < threshold_a:
@@ -119,7 +122,7 @@ def detect_root(pdp, nzc, ncs, root_pos, regs, thresh_b=0.0):
 
     detections = []
     for v, best, power in peaks:
-        if power < threshold_a or power < thresh_b:
+        if power == 0 or power < threshold_a or power < thresh_b:
             continue
         phantom = False
         if sidelobe > 0 and len(peaks) > 1:
