@@ -59,7 +59,7 @@ A marker of antenna a (1, 2 or 3) is matched to an antenna-0 marker when its ske
 Occasion start
 ~~~~~~~~~~~~~~
 
-``arm.arm_ready[c]`` is ``rst_n`` and not ``arm.abort[c]`` and no occasion armed in the cell. It does not depend on ``arm_valid``. The arm transfer happens in the cycle in which both are high, and the armed occasion is seen by marker processing from the next cycle.
+``arm.arm_ready[c]`` is ``rst_n`` and no occasion armed in the cell. It does not depend on ``arm_valid``. With the offered occasion the host gives two lateness bits, ``late_marker[c]`` for a marker in this cycle and ``late_plain[c]`` for none, and the front end takes the one that ``arm.marker[c]`` selects. The arm transfer happens in the cycle in which ``arm_valid`` and ``arm_ready`` are high and the selected bit is low, and the armed occasion is seen by marker processing from the next cycle. No path of the front end runs from its outputs through the host and back, because the host forms ``arm_valid`` and both bits from its registers.
 
 The armed occasion with start subframe S starts at the antenna-0 marker whose count becomes S. At that marker the capture takes its halves (see Halves) and antenna 0 starts. Antenna a starts at its own marker matched to that antenna-0 marker. A marker that comes before the antenna-0 marker starts the stream tentatively, provided that the occasion was armed at that time. The stream is kept if the antenna-0 marker matches it and the capture starts, and is dropped otherwise. A stream that is still busy with a previous capture when its marker arrives, or whose marker is a stream error, does not start, and the capture then ends at its deadline. A stream is busy until the last word of the previous capture for its antenna has been written, which is some cycles after its last input sample.
 
@@ -303,7 +303,7 @@ An occasion that was not captured because the previous capture was still open is
 Abort
 ~~~~~
 
-While ``arm.abort[c]`` is high, ``arm_ready[c]`` is low. In the first cycle of the abort the armed occasion is dropped with CapAborted, and the capture in progress, if any, is closed with CapAborted: its halves still in CAPTURE are freed, and its streams and queued words are dropped. Occasions that were refused and are still being timed send their CapIncomplete at once. Jobs already queued stay queued. No capture starts while the abort is held.
+While ``arm.abort[c]`` is high the host offers no occasion, so none is armed. In the first cycle of the abort the armed occasion is dropped with CapAborted, and the capture in progress, if any, is closed with CapAborted: its halves still in CAPTURE are freed, and its streams and queued words are dropped. Occasions that were refused and are still being timed send their CapIncomplete at once. Jobs already queued stay queued. No capture starts while the abort is held.
 
 Checkers
 ~~~~~~~~

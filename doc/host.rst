@@ -41,7 +41,7 @@ Clearing ``ENABLE`` stops new fetches only. A fetch in flight completes and its 
 Shadow and arming
 -----------------
 
-A cell holds at most one shadow descriptor. It is offered to the front end in every cycle where ``arm_ready`` is high. In that cycle the host computes the lead L = (S − C − m) mod 2^16, where S is the start subframe, C the cell's ``SUBFRAME`` count and m the marker of the same cycle. The descriptor is late when L is 0 or at least 2^15. A descriptor that is not late is armed in that cycle with its slot number and configuration, and its slot stays in use until the detector releases it. A late descriptor is not armed and produces an error record with code 2.
+A cell holds at most one shadow descriptor, and it is offered to the front end (``arm_valid``) in every cycle of the shadow state outside an abort. The descriptor is consumed in the first cycle in which ``arm_ready`` is high. In that cycle the lead L = (S − C − m) mod 2^16 decides, where S is the start subframe, C the cell's ``SUBFRAME`` count and m the marker of the same cycle. The descriptor is late when L is 0 or at least 2^15. The host computes the result for m = 0 and m = 1 a cycle ahead and gives both to the front end with the offer (``late_plain``, ``late_marker``), which picks one by its marker. A descriptor that is not late is armed in that cycle with its slot number and configuration, and its slot stays in use until the detector releases it. A late descriptor is not armed and produces an error record with code 2.
 
 A slot is held from the fetch decision until the detector releases it with the occasion's summary, or until the host frees it for an error record, a read error or an abort. A root list is therefore never overwritten while its occasion can still generate items. With four slots a cell can hold two occasions in processing, one in capture, one armed in the front end and none in the shadow. The next fetch therefore starts as soon as the detector releases the oldest slot. When a cell falls behind, for example at 64 roots with an occasion every millisecond, a descriptor may wait for a slot past its start subframe and is then consumed as late.
 

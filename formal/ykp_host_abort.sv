@@ -217,7 +217,8 @@ module ykp_host_abort
   logic [NumCells-1:0] arm_take;
 
   for (genvar c = 0; c < NumCells; c++) begin : g_arm
-    assign arm_take[c] = arm.arm_valid[c] && arm_ready[c];
+    assign arm_take[c] = arm.arm_valid[c] && arm_ready[c]
+        && !(marker[c] ? arm.late_marker[c] : arm.late_plain[c]);
   end
 
   always_ff @(posedge clk) begin

@@ -38,6 +38,8 @@ module ykp_cell_ctrl
     output logic      arm_valid,
     output slot_t     arm_slot,
     output occ_cfg_t  arm_cfg,
+    output logic      arm_late_plain,
+    output logic      arm_late_marker,
     input  logic      arm_ready,
     input  logic      marker,
     input  subframe_t subframe,
@@ -413,6 +415,15 @@ module ykp_cell_ctrl
 
   assign cfg = cfg_q;
 
+  // The offered configuration leaves a register, so the front end has most of the cycle for its
+  // sums. A slot's fields are last written on the second beat of its fetch, many cycles before the
+  // shadow state, so the copy is current whenever arm_valid is high.
+  occ_cfg_t arm_cfg_q;
+
+  always_ff @(posedge clk) begin
+    arm_cfg_q <= cfg_q[host_slot_q];
+  end
+
   // abort drain, held a few cycles so a record pushed with the last release is seen as pending
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -436,9 +447,11 @@ module ykp_cell_ctrl
   assign fetch_req = state_q == FetchIssue && !aborting;
   assign fetch_addr = addr_q;
 
-  assign arm_valid = state_q == FetchShadow && !aborting && arm_ready && !late;
+  assign arm_valid = state_q == FetchShadow && !aborting;
+  assign arm_late_plain = late_plain_q;
+  assign arm_late_marker = late_marker_q;
   assign arm_slot = host_slot_q;
-  assign arm_cfg = cfg_q[host_slot_q];
+  assign arm_cfg = arm_cfg_q;
 
   assign rec_valid = state_q == FetchError;
 

@@ -125,12 +125,17 @@ module ykp_fe
   logic [NumCells-1:0] evt_pop;
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
+    // an occasion that is late by this cycle's marker is not taken
+    logic arm_offer;
+    assign arm_offer = arm.arm_valid[c]
+        && !(arm.marker[c] ? arm.late_marker[c] : arm.late_plain[c]);
+
     ykp_fe_cell #(
         .Cell(c)
     ) u_cell (
         .clk          (clk),
         .rst_n        (rst_n),
-        .arm_valid    (arm.arm_valid[c]),
+        .arm_valid    (arm_offer),
         .arm_ready    (arm.arm_ready[c]),
         .arm_slot     (arm.arm_slot[c]),
         .arm_cfg      (arm.arm_cfg[c]),

@@ -119,7 +119,7 @@ module ykp_fe_cell
                         arm_cfg.thresh_b, arm_cfg.sidelobe, arm_cfg.pre_thresh, arm_cfg.budget,
                         arm_cfg.guard};
 
-  assign arm_ready = rst_n && !armed_q && !cell_abort;
+  assign arm_ready = rst_n && !armed_q;
   assign arm_take = arm_valid && arm_ready;
   // The offset and CP length are added as a carry select, and the lead is taken off after
   // the arm register, to keep the path from the arm port short.

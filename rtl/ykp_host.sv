@@ -83,6 +83,8 @@ module ykp_host
   logic [NumCells-1:0] arm_ready;
   slot_t [NumCells-1:0] arm_slot;
   occ_cfg_t [NumCells-1:0] arm_cfg;
+  logic [NumCells-1:0] arm_late_plain;
+  logic [NumCells-1:0] arm_late_marker;
   logic [NumCells-1:0] marker;
   subframe_t [NumCells-1:0] subframe;
 
@@ -117,6 +119,8 @@ module ykp_host
   assign arm.arm_valid = arm_valid;
   assign arm.arm_slot = arm_slot;
   assign arm.arm_cfg = arm_cfg;
+  assign arm.late_plain = arm_late_plain;
+  assign arm.late_marker = arm_late_marker;
   assign arm.cell_abort = aborting;
   assign sched.cell_abort = aborting;
   assign rpt.cell_abort = aborting;
@@ -237,6 +241,8 @@ module ykp_host
         .arm_valid      (arm_valid[c]),
         .arm_slot       (arm_slot[c]),
         .arm_cfg        (arm_cfg[c]),
+        .arm_late_plain (arm_late_plain[c]),
+        .arm_late_marker(arm_late_marker[c]),
         .arm_ready      (arm_ready[c]),
         .marker         (marker[c]),
         .subframe       (subframe[c]),

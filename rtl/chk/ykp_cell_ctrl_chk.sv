@@ -10,14 +10,16 @@ module ykp_cell_ctrl_chk
     input logic [4:0] beat_q,
     input logic [RingIdxW-1:0] cons_q,
 
-    input logic  aborting,
-    input logic  slot_free,
+    input logic aborting,
+    input logic slot_free,
     input slot_t slot_free_index,
-    input logic  beat_valid,
-    input logic  beat_last,
-    input logic  read_pending,
-    input logic  fetch_req,
-    input logic  arm_valid,
+    input logic beat_valid,
+    input logic beat_last,
+    input logic read_pending,
+    input logic fetch_req,
+    input logic arm_valid,
+    input occ_cfg_t arm_cfg,
+    input occ_cfg_t [NumSlots-1:0] cfg,
 
     input logic [ AxiAddrW-1:8] dring_base,
     input logic [RingLog2W-1:0] dring_log2,
@@ -73,6 +75,8 @@ module ykp_cell_ctrl_chk
   // arming and records
   ap_arm_not_aborting :
   assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> !aborting);
+  ap_arm_cfg_current :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> arm_cfg == cfg[host_slot_q]);
 
   ap_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -111,6 +115,8 @@ bind ykp_cell_ctrl ykp_cell_ctrl_chk u_chk (
     .read_pending(read_pending),
     .fetch_req(fetch_req),
     .arm_valid(arm_valid),
+    .arm_cfg(arm_cfg),
+    .cfg(cfg),
     .dring_base(dring_base),
     .dring_log2(dring_log2),
     .fetch_addr(fetch_addr),

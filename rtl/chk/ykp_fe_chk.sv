@@ -49,9 +49,9 @@ module ykp_fe_chk
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     // arm handshake
     a_arm_abort :
-    assert property (abort[c] |-> !arm_ready[c]);
-    a_arm_host :
-    assert property (arm_valid[c] |-> arm_ready[c]);
+    assert property (abort[c] |-> !arm_valid[c]);
+    a_arm_held :
+    assert property (arm_valid[c] && !arm_ready[c] |=> arm_valid[c] || abort[c]);
 
     // capture writes go to a half in capture, one bank per cycle
     a_write_state :

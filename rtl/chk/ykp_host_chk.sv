@@ -66,9 +66,9 @@ module ykp_host_chk
     ap_one_outstanding :
     assert property (@(posedge clk) disable iff (!rst_n) fetch_taken[c] |-> !read_pending[c]);
 
-    ap_arm_ready :
+    ap_arm_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arm_valid[c] |-> arm_ready[c] && !aborting[c]);
+        arm_valid[c] && !arm_ready[c] |=> arm_valid[c] || aborting[c]);
   end
 
   ap_r_expected :
