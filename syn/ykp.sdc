@@ -16,10 +16,10 @@ set_load 0.01 [all_outputs]
 # members below pass logic in both units, as listed in the unit boundary table of the datapath
 # specification.
 set joint_members {
-  ykp_host {arm.arm_valid arm.arm_cfg arm.arm_ready arm.marker rec.host_valid rec.host_ready
-    rpt.ring_log2 rpt.wr_pending sched.weight sched.owed}
-  ykp_fe {arm.arm_valid arm.arm_cfg arm.arm_ready arm.marker cap_evt.ready fft_job.job fft_job.valid
-    fft_job.ready half.fe_*}
+  ykp_host {arm.arm_valid arm.arm_ready arm.marker rec.host_valid rec.host_ready rpt.ring_log2
+    rpt.wr_pending sched.weight sched.owed}
+  ykp_fe {arm.arm_valid arm.arm_ready arm.marker cap_evt.ready fft_job.job fft_job.valid fft_job.ready
+    half.fe_*}
   ykp_smem {half.fe_* half.sched_free* fft_port0.rdata fft_port1.rdata}
   ykp_fft {job.job job.valid job.ready done.valid done.ready port0.rdata port1.rdata}
   ykp_sched {cap_evt.ready fft_done.valid fft_done.ready half.sched_free* ctl.weight ctl.owed item.valid
