@@ -271,6 +271,7 @@ module ykp_sched
   // arbiter
   logic decide;
   logic [NumCells-1:0] eligible;
+  logic [NumCells-1:0] waiting;
   logic [NumCells-1:0] short_item;
   logic grant;
   cell_t grant_cell;
@@ -279,6 +280,7 @@ module ykp_sched
 
   for (genvar c = 0; c < NumCells; c++) begin : g_elig
     assign eligible[c]   = cand_valid[c] && (!cand_item[c].first || buf_avail[c]);
+    assign waiting[c]    = cand_valid[c] && cand_item[c].first && !buf_avail[c];
     assign short_item[c] = cand_item[c].short_seq;
     assign gen_grant[c]  = grant && grant_cell == cell_t'(c);
   end
@@ -292,6 +294,7 @@ module ykp_sched
       .rst_n     (rst_n),
       .decide    (decide),
       .eligible  (eligible),
+      .waiting   (waiting),
       .short_item(short_item),
       .weight    (ctl.weight),
       .grant     (grant),

@@ -37,9 +37,10 @@ module ykp_sched_chk
 
     input logic decide,
     input logic [NumCells-1:0] eligible,
+    input logic [NumCells-1:0] waiting,
+    input logic [NumCells-1:0] short_item,
     input logic [NumCells-1:0][CreditW-1:0] credit,
     input logic [NumCells-1:0][WeightW-1:0] weight,
-    input logic [NumCells-1:0] member,
     input logic replenish,
     input logic [NumCells-1:0][NumPdpBufs-1:0] buf_busy,
     input logic [NumCells-1:0][NumPdpBufs-1:0] buf_open,
@@ -66,6 +67,9 @@ module ykp_sched_chk
   localparam logic [2:0] StateOpen = 3'd1;
   localparam logic [2:0] StateWait = 3'd2;
   localparam int unsigned CreditMax = 15 * CostLong + CostLong - 1;
+  localparam int unsigned WaitMax = 120;
+  localparam int unsigned WaitW = 8;
+  localparam int unsigned JoinW = 2;
 
   logic item_accept;
   logic [CellW+SlotW-1:0] item_index;
@@ -151,18 +155,61 @@ module ykp_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_free |-> half_state[sched_free_cell][sched_free_half] == HalfCorrelate);
 
-  // deficit bound: the quantum last set or added plus less than one item
+  // round membership, rebuilt from eligibility
+  logic [NumCells-1:0] in_round_q;
+  logic [NumCells-1:0] joining;
+  logic restart;
+
+  assign joining = eligible & ~in_round_q;
+  assign restart = joining != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_round_q <= '0;
+    else if (decide) in_round_q <= eligible | (waiting & in_round_q);
+  end
+
+  ap_eligible_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (eligible & waiting) == '0);
+
+  // deficit bound, kept credit, and the waits of an eligible and of a joining cell
   for (genvar c = 0; c < NumCells; c++) begin : g_credit
     logic [CreditW-1:0] quantum;
+    logic [CreditW-1:0] credit_now;
+    logic can_pay;
+    logic other_grant;
     logic [CreditW-1:0] last_quantum_q;
+    logic [WaitW-1:0] wait_q;
+    logic join_open_q;
+    logic [JoinW-1:0] join_others_q;
     logic [WeightW-1:0] weight_used;
+
     assign weight_used = (weight[c] == '0) ? WeightW'(1) : weight[c];
     assign quantum = CreditW'(weight_used) * CreditW'(CostLong);
+    assign credit_now = (restart && (eligible[c] || waiting[c])) ? quantum : credit[c];
+    assign can_pay = credit_now >= (short_item[c] ? CreditW'(CostShort) : CreditW'(CostLong));
+    assign other_grant = gen_grant[1-c];
 
     always_ff @(posedge clk) begin
-      if (!rst_n) last_quantum_q <= '0;
-      else if (decide && eligible[c] && ((eligible & ~member) != '0 || replenish))
-        last_quantum_q <= quantum;
+      if (!rst_n) begin
+        last_quantum_q <= '0;
+        wait_q <= '0;
+        join_open_q <= 1'b0;
+        join_others_q <= '0;
+      end else if (decide) begin
+        if ((eligible[c] || waiting[c]) && (restart || replenish && !can_pay))
+          last_quantum_q <= quantum;
+        if (!eligible[c] || gen_grant[c]) wait_q <= '0;
+        else wait_q <= wait_q + WaitW'(1);
+        if (!eligible[c] || gen_grant[c]) begin
+          join_open_q   <= 1'b0;
+          join_others_q <= '0;
+        end else if (joining[c]) begin
+          join_open_q   <= 1'b1;
+          join_others_q <= JoinW'(other_grant);
+        end else if (join_open_q && other_grant && join_others_q != '1) begin
+          join_others_q <= join_others_q + JoinW'(1);
+        end
+      end
     end
 
     ap_credit_bound :
@@ -172,9 +219,25 @@ module ykp_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         credit[c] <= last_quantum_q + CreditW'(CostLong - 1));
 
-    ap_credit_eligible :
+    ap_credit_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
-        decide && !eligible[c] |=> credit[c] == '0);
+        decide && !eligible[c] && !waiting[c] |=> credit[c] == '0);
+
+    ap_credit_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        decide && waiting[c] && !restart && !(replenish && !can_pay) |=> credit[c] == $past(
+        credit[c]
+    ));
+
+    ap_grant_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) gen_grant[c] |-> can_pay);
+
+    ap_eligible_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q <= WaitW'(WaitMax));
+
+    // a joining cell waits for at most one item of the other cell
+    ap_join_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) join_others_q <= JoinW'(1));
 
     ap_grant_pays :
     assert property (@(posedge clk) disable iff (!rst_n) gen_grant[c] |-> eligible[c] && decide);
@@ -266,9 +329,10 @@ bind ykp_sched ykp_sched_chk u_chk (
     .expired        (ctl.expired),
     .decide         (decide),
     .eligible       (eligible),
+    .waiting        (waiting),
+    .short_item     (short_item),
     .credit         (credit),
     .weight         (ctl.weight),
-    .member         (u_arb.member_q),
     .replenish      (replenish),
     .buf_busy       (buf_busy_q),
     .buf_open       (buf_open_q),
