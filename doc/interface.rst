@@ -253,7 +253,7 @@ Each cell c has a register block at 0x100 (cell 0) and 0x200 (cell 1). Offsets b
      - ``WEIGHT``
      - RW
      - 1
-     - [3:0] quanta per round, 1 to 15 (0 acts as 1)
+     - [3:0] quanta per round, 1 to 15 (0 acts as 1). A quantum is 512 correlator cycles, one 1,024-point or four 256-point transforms, so while both cells have work a cell receives ``WEIGHT`` / (sum of both cells' ``WEIGHT``) of the correlator at either sequence length. A cell that cannot use that share alone, for example one with short roots that waits for its PDP buffers, gets what it can use less the other cell's items already granted each time a buffer comes back (Arbitration in the scheduler and report writer document)
    * - 0x50
      - ``SUBFRAME``
      - RO

@@ -49,14 +49,21 @@ Arbitration
 
 The arbiter is an interleaved deficit-weighted round robin. Credit is counted in quarter quanta. A 1,024-point item costs 4 (``CostLong``) and a 256-point item costs 1 (``CostShort``). A cell's quantum is 4 times its ``WEIGHT`` (a weight of 0 counts as 1).
 
-A cell is eligible when its generator holds a candidate and, for the first item of a root, one of the cell's two PDP buffers is free. A decision is taken in a cycle where the output register is empty or being emptied, no end token is being loaded and neither generator is still reading its root list. In a decision cycle:
+A cell is eligible when its generator holds a candidate and, for the first item of a root, one of the cell's two PDP buffers is free. A cell whose candidate is the first item of a root while both of its PDP buffers are busy is waiting: it has work, and only its own buffers hold it back. A cell is in the round from a decision cycle in which it is eligible until the next decision cycle in which it is neither eligible nor waiting. A decision is taken in a cycle where the output register is empty or being emptied, no end token is being loaded and neither generator is still reading its root list. In a decision cycle the arbiter acts as follows.
 
-1. Every cell that is not eligible has its credit set to zero.
-2. When a cell is eligible but was not eligible in the previous decision cycle, it joins, and a new round starts: every eligible cell has its credit set to its quantum.
-3. If one or more eligible cells have credit of at least the cost of their candidate, one of them is granted and pays the cost. When both can pay, the cell not granted last wins.
-4. Otherwise every eligible cell adds its quantum and nothing is granted in that cycle.
+- A cell that is neither eligible nor waiting has its credit set to zero.
+- An eligible cell that is not in the round joins. A join starts a new round, in which every eligible or waiting cell has its credit set to its quantum.
+- A cell can pay when it is eligible and its credit is at least the cost of its candidate. If a cell can pay, one is granted and pays the cost. When both can pay, the first of these rules that separates them decides: a cell that joined in an earlier decision cycle and has not been granted since, a joining cell, the larger credit (on a join, the larger weight), the cell not granted last.
+- If a cell is eligible but none can pay, every eligible cell adds its quantum, and so does every waiting cell whose credit is below the cost of its candidate. Nothing is granted in that cycle.
+- A waiting cell is never granted, and it keeps its credit unless a join or the rule above changes it.
 
-Credit therefore never falls below zero and never exceeds the quantum plus 3, at most 63. Rule 2 bounds the wait of a cell that becomes eligible and keeps the cells in step. A joining cell waits at most for the item already in the output register and one item of the other cell. The cell that was already running also restarts at its quantum, because its credit at that moment depends on how far it had spent its own round. If it kept that credit, it could be left with none while the joining cell spends a full quantum, three items in a row at a weight of 3. From a join on, cells of equal weight therefore alternate item by item until both have spent their quanta, and then replenish together. With unequal weights they alternate while both have credit, and the cell with the larger weight then takes the rest of its quantum.
+Credit therefore never falls below zero and never exceeds the quantum last set or added plus 3, at most 63. A joining cell can always pay, so it is granted in the decision cycle in which it joins, or in the next one when both cells join together. It waits at most for the item already in the output register and one item of the other cell. The cell that was already running also restarts at its quantum, because its credit at that moment depends on how far it had spent its own round. A cell whose first item waits for a PDP buffer after a time without work is not yet in the round, so it joins when the buffer comes back.
+
+While both cells have work, the cell with more credit is granted, so the two credits fall toward each other, both cells run out of credit in the same round and they replenish together. Each round therefore gives each cell its quantum, and a cell of weight w1 against w2 receives w1/(w1 + w2) of the correlator. With equal weights and items of one size, two eligible cells alternate item by item. A cell that waits for its own PDP buffer keeps its credit and its place while the other cell is granted and spends its own credit, so the waiting cell comes back with the larger credit and is granted ahead of the other cell until their credits meet. A cell that cannot use its share alone, such as one with short roots whose two PDP buffers cannot cycle as fast as its items are transformed, therefore receives what it can use and the other cell takes the rest, except that each time its buffer comes back the items already granted to the other cell run first.
+
+A cell with little credit waits while the other cell spends its credit down to the same level, so the longest wait is longer than under plain alternation. An eligible cell is granted within 120 decision cycles.
+
+The choice between two payers compares the credit registers, or the weights on a join, so the compare runs beside the payment test and not behind the credit update.
 
 PDP buffers
 ~~~~~~~~~~~
@@ -170,7 +177,7 @@ Responses of a cell answer its writes in order, so each answers the oldest write
 Checkers and proofs
 -------------------
 
-``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, owed transforms set once and matched by their ``fft_done``, halves owned by a record in CORRELATE (or in CAPTURE until its reclaim event), no pending free of an owned half, the deficit bound, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
+``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, owed transforms set once and matched by their ``fft_done``, halves owned by a record in CORRELATE (or in CAPTURE until its reclaim event), no pending free of an owned half, the deficit bound, the kept credit of a waiting cell, the waits of an eligible and of a joining cell, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +188,7 @@ Checkers and proofs
      - property
    * - ``ykp_sched_deficit.sby``
      - unbounded (PDR)
-     - for any eligibility, item size and weight sequence, each cell's credit stays between 0 and the quantum it was last set to or given plus 3, never above 63, a cell that is not eligible in a decision cycle holds no credit afterwards, only an eligible cell is granted, and an eligible cell waits at most 65 decision cycles
+     - for any sequence of eligible and waiting cells (never both for one cell), item sizes and weights: each cell's credit stays between 0 and the quantum it was last set to or given plus 3, never above 63, a cell that is neither eligible nor waiting in a decision cycle holds no credit afterwards, a waiting cell keeps its credit unless a join or a replenishment changes it, only an eligible cell that can pay is granted, an eligible cell waits at most 120 decision cycles, and a joining cell is granted before the other cell's second grant
    * - ``ykp_rpt_seq.sby``, task ``bmc``
      - bounded, 23 cycles from reset
      - with a queue memory of two records (a queue of six), a ring of eight records, any AXI timing and error responses, responses of a cell in the order of its writes and each after its last data beat: every record written carries the sequence number of its production order, the response that counts for each record follows the rule of the interface specification (an error response loses its record and the responses of the cell's writes raised up to its cycle are skipped), counted records come in production order without repetition, the overflow flag is set exactly when records are missing before the counted one, every record produced is counted or dropped once the cell is idle, a cell has at most four writes outstanding, ``RRING_WR`` counts the OKAY responses that count, every write goes to the slot after ``RRING_WR`` and the writes before it and none starts while skipped answers are owed, and the queue, its stage and its memory stay within their sizes
