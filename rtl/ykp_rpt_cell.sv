@@ -93,12 +93,12 @@ module ykp_rpt_cell
   logic [1:0] drop_count;
   logic [1:0] accept_count;
   logic overflow_q;
+  logic overflow_clear;
   logic [SeqW-1:0] seq_q;
 
   // stored form of a record: word 0 fields, word 1 bits [47:0], words 2 and 3
   typedef struct packed {
     logic [TypeW-1:0] rec_type;
-    logic overflow;
     logic [SeqW-1:0] seq;
     subframe_t subframe;
     logic [TagW-1:0] tag;
@@ -136,10 +136,9 @@ module ykp_rpt_cell
     return word;
   endfunction
 
-  function automatic stored_t store(record_t rec, logic overflow, logic [SeqW-1:0] number);
+  function automatic stored_t store(record_t rec, logic [SeqW-1:0] number);
     stored_t stored;
     stored.rec_type = rec.rec_type[TypeW-1:0];
-    stored.overflow = overflow;
     stored.seq = number;
     stored.subframe = rec.subframe;
     stored.tag = rec.tag;
@@ -149,8 +148,8 @@ module ykp_rpt_cell
     return stored;
   endfunction
 
-  assign first_stored = store(first_rec, overflow_q, seq_q);
-  assign second_stored = store(second_rec, 1'b0, seq_q + SeqW'(1));
+  assign first_stored = store(first_rec, seq_q);
+  assign second_stored = store(second_rec, seq_q + SeqW'(1));
 
   assign used_base = accept_index_q - lost_index_q - rd_index;
 
@@ -165,7 +164,7 @@ module ykp_rpt_cell
     end else begin
       seq_q <= seq_q + SeqW'(first_valid) + SeqW'(second_valid);
       if (drop_count != '0) overflow_q <= 1'b1;
-      else if (accept_first) overflow_q <= 1'b0;
+      else if (overflow_clear) overflow_q <= 1'b0;
       accept_index_q <= accept_index_q + RingIdxW'(accept_count);
       lost_index_q <= lost_index_q + RingIdxW'(lost);
       used_q <= used_base + RingIdxW'(accept_count) - RingIdxW'(lost);
@@ -298,6 +297,7 @@ module ykp_rpt_cell
   logic [HighW-1:0] addr_high_q;
   logic [HighW-1:0] addr_carry_q;
   stored_t head;
+  logic head_overflow;
 
   assign issue_ptr = out_rd_ptr_q + OutPtrW'(issued_q);
   assign issue_index = wr_index_q[IndexBitsW-1:0] + IndexBitsW'(issued_q);
@@ -311,7 +311,7 @@ module ykp_rpt_cell
     head.word3,
     head.word2,
     AxiDataW'(head.word1),
-    word_zero(rec_type_e'(8'(head.rec_type)), head.tag, head.subframe, head.overflow, head.seq)
+    word_zero(rec_type_e'(8'(head.rec_type)), head.tag, head.subframe, head_overflow, head.seq)
   };
   assign head_addr = {
     addr_low_q[IndexBitsW] ? addr_carry_q : addr_high_q, addr_low_q[IndexBitsW-1:0], RecordShift'(0)
@@ -360,6 +360,18 @@ module ykp_rpt_cell
       written   <= counted && resp_ok;
       axi_error <= lost_now;
     end
+  end
+
+  // The overflow flag is pending from a drop until a write that carries it is answered OKAY and
+  // counted. A write issued in the cycle of the drop carries it too.
+  logic [OutDepth-1:0] carried_q;
+
+  assign head_overflow  = overflow_q || drop_count != '0;
+  assign overflow_clear = counted && resp_ok && carried_q[out_rd_ptr_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) carried_q <= '0;
+    else if (pop) carried_q[issue_ptr] <= head_overflow;
   end
 
   assign wr_index = wr_index_q;

@@ -43,6 +43,7 @@ module ykp_rpt_chk
 
     input logic [NumCells-1:0][$clog2(QueueDepth+1)-1:0] queue_count,
     input logic [NumCells-1:0][1:0] drop_total,
+    input logic [NumCells-1:0] drop_now,
     input logic [NumCells-1:0][1:0] stage_level,
     input logic [NumCells-1:0][$clog2(QueueRamDepth):0] ram_level,
     input logic [NumCells-1:0][$clog2(QueueOutDepth):0] out_level,
@@ -203,6 +204,7 @@ module ykp_rpt_chk
     logic [RingIdxW-1:0] commit_q;
     logic [SeqW-1:0] answered_q;
     logic [SeqW-1:0] last_seq_q;
+    logic overflow_pending_q;
     logic [2:0] w_head_q;
     logic [2:0] w_tail_q;
     logic [7:0][SeqW:0] w_rec_q;
@@ -222,6 +224,7 @@ module ykp_rpt_chk
         commit_q <= '0;
         answered_q <= '0;
         last_seq_q <= '1;
+        overflow_pending_q <= 1'b0;
         w_head_q <= '0;
         w_tail_q <= '0;
       end else begin
@@ -233,6 +236,8 @@ module ykp_rpt_chk
           answered_q <= answered_q + SeqW'(1);
           last_seq_q <= resp_seq;
         end
+        if (drop_now[c]) overflow_pending_q <= 1'b1;
+        else if (counted && axi_bresp == 2'b00 && resp_overflow) overflow_pending_q <= 1'b0;
         if (w_accept && beat_q == '0 && w_cell == cell_t'(c)) w_tail_q <= w_tail_q + 3'd1;
         if (response) w_head_q <= w_head_q + 3'd1;
       end
@@ -251,9 +256,12 @@ module ykp_rpt_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         counted |-> resp_seq - last_seq_q != '0 && resp_seq - last_seq_q < SeqW'(1 << (SeqW - 1)));
 
-    ap_overflow_gap :
+    // The overflow flag is pending from a drop until a write that carries it is answered OKAY and
+    // counted, and exactly the writes raised while it is pending carry it. A write raised in the
+    // cycle after the drop was issued in the cycle of the drop.
+    ap_overflow_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-        counted |-> resp_overflow == (resp_seq != last_seq_q + SeqW'(1)));
+        aw_new && axi_awid == cell_t'(c) |-> axi_wdata[8] == overflow_pending_q);
 
     ap_nothing_lost :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -361,6 +369,7 @@ bind ykp_rpt ykp_rpt_chk #(
     .axi_bready  (axi_bready),
     .queue_count ({g_cell[1].u_cell.count_q, g_cell[0].u_cell.count_q}),
     .drop_total  ({g_cell[1].u_cell.drop_total, g_cell[0].u_cell.drop_total}),
+    .drop_now    ({g_cell[1].u_cell.drop_count != '0, g_cell[0].u_cell.drop_count != '0}),
     .stage_level ({g_cell[1].u_cell.stage_level_q, g_cell[0].u_cell.stage_level_q}),
     .ram_level   ({g_cell[1].u_cell.ram_level_q, g_cell[0].u_cell.ram_level_q}),
     .out_level   ({g_cell[1].u_cell.out_level_q, g_cell[0].u_cell.out_level_q}),
