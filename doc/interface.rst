@@ -382,7 +382,7 @@ Report ring
 
 The report ring of a cell holds 2^``RRING_LOG2`` records of 32 bytes at ``RRING_BASE``, which must be 32-byte aligned. Record index i is at ``RRING_BASE`` + 32 × (i mod 2^``RRING_LOG2``). The records of a cell are written in sequence order, each to the slot after the one before, so that up to four writes are outstanding at the slots ``RRING_WR`` to ``RRING_WR`` + 3. The responses carry the cell's ID and therefore arrive in the order of the writes. ``RRING_WR`` advances by one with each OKAY response, so software never sees a record before it is in memory and the slots up to ``RRING_WR`` hold the records in sequence order. The ring is full when ``RRING_WR`` plus the records accepted and not yet answered with a counted OKAY minus ``RRING_RD`` (modulo 2^16) equals its size. A record that waits to be written again keeps its place in this count and in the report queue. A write of ``RRING_RD`` is seen by the full test from the second cycle after its access phase, and records tested earlier see the old value.
 
-A write response other than OKAY loses the record in it: ``RRING_WR`` stays at the slot of that record, ``CNT_RPT_ERROR`` counts the record, and ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set. The writes of the cell behind it went to the slots after the failed one, so they are written again. These are the writes whose ``awvalid`` was raised before or in the cycle of the error response, because no write of a cell is started in a cycle in which one of its responses is taken. Their own responses, OKAY or not, change no register and set no status bit. Once the last of them has arrived, their records are written again in sequence order from the failed slot on, and no other write of the cell is issued before then. A lost record keeps its sequence number, so software sees the loss as a gap in the sequence numbers that neither ``CNT_DROPPED`` nor an overflow flag accounts for. Every slot below ``RRING_WR`` holds the record that was written there with an OKAY response that counted, and a slot never holds a record of an earlier lap once ``RRING_WR`` has passed it. A slot at or above ``RRING_WR`` can hold a record that will be written again elsewhere, and software must not read it.
+A write response other than OKAY loses the record in it: ``RRING_WR`` stays at the slot of that record, ``CNT_RPT_ERROR`` counts the record, and ``STATUS`` bit 3 and ``IRQ_STATUS`` bit 3 are set. The writes of the cell behind it went to the slots after the failed one, so they are written again. These are the writes whose ``awvalid`` was raised before or in the cycle of the error response, because no write of a cell is started in a cycle in which one of its responses is taken. Their own responses, OKAY or not, change no register and set no status bit. Once the last of them has arrived, their records are written again in sequence order from the failed slot on, and no other write of the cell is issued before then. A lost record keeps its sequence number, so software sees the loss as a gap in the sequence numbers. Every slot below ``RRING_WR`` holds the record that was written there with an OKAY response that counted, and a slot never holds a record of an earlier lap once ``RRING_WR`` has passed it. A slot at or above ``RRING_WR`` can hold a record that will be written again elsewhere, and software must not read it.
 
 For four writes A, B, C and D of a cell outstanding at the slots k to k + 3, the first response other than OKAY decides the outcome:
 
@@ -417,7 +417,7 @@ For four writes A, B, C and D of a cell outstanding at the slots k to k + 3, the
 
 The responses of the writes behind the first error response do not count, whatever they are. Each write made again is answered and counted like a first write, and ``RRING_WR`` advances with its OKAY response. Responses of the other cell may fall anywhere between these and have no effect on them.
 
-Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. A record that finds the ring full or the cell's report queue full is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the next record written for that cell has its overflow flag set. So the sequence numbers that software reads are contiguous once the dropped records and the records lost to write errors are added. The report writer never stalls the detector or the other cell.
+Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. A record that finds the ring full or the cell's report queue full is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the cell's overflow flag becomes pending. Every record written or written again while the flag is pending carries it, and the flag stays pending until a record that carries it is answered OKAY and counted, so a record lost to a write error never takes the flag with it. A write issued in the cycle of the drop, whose ``awvalid`` rises in the next cycle, carries the flag, and so does a write whose ``awvalid`` rises in the cycle of that OKAY response. A record already in the report queue at the drop can therefore carry the flag. So the sequence numbers that software reads are contiguous once the dropped records and the records lost to write errors are added. The report writer never stalls the detector or the other cell.
 
 A record is four little-endian 64-bit words. Word 0 is common:
 
@@ -433,7 +433,7 @@ A record is four little-endian 64-bit words. Word 0 is common:
      - 1 detection, 2 occasion summary, 3 descriptor error
    * - [8]
      - overflow
-     - one or more records of this cell were dropped since the last one written
+     - the record was written while the cell's overflow flag was pending
    * - [9]
      - cell
      - cell number
@@ -575,7 +575,7 @@ Errors
      - ``CNT_RPT_ERROR``, ``STATUS`` bit 3, ``IRQ_STATUS`` bit 3
    * - ring or report queue full
      - record dropped
-     - ``CNT_DROPPED``, overflow flag in the next record, ``IRQ_STATUS`` bit 4
+     - ``CNT_DROPPED``, overflow flag pending, ``IRQ_STATUS`` bit 4
    * - half still transformed at capture start
      - occasion not captured
      - overrun summary, ``CNT_OVERRUN``, ``IRQ_STATUS`` bit 5
