@@ -260,6 +260,10 @@ module ykp_rpt_seq
       cp_error_behind : cover (counted[0] && axi_bresp != 2'b00 && sent_now[0] > OutW'(1));
       cp_skipped : cover (response[0] && skip_q[0] != '0);
       cp_rewrite_answered : cover (counted[0] && rewritten_q[0]);
+      cp_overflow_written : cover (aw_new && axi_awid == 1'b0 && axi_wdata[8]);
+      cp_overflow_lost : cover (counted[0] && axi_bresp != 2'b00 && g_cell[0].resp_overflow);
+      cp_overflow_after_loss :
+      cover (counted[0] && axi_bresp == 2'b00 && g_cell[0].resp_overflow && g_cell[0].flag_lost_q);
     end
   end
 
@@ -271,6 +275,20 @@ module ykp_rpt_seq
     assign resp_overflow = written_q[c][head_q[c]][SeqW];
     assign expected_number = any_counted_q[c] ? last_number_q[c] + 1'b1 : '0;
 
+    // the overflow flag is pending from a drop until a write that carries it is answered OKAY
+    logic overflow_pending_q;
+    logic flag_lost_q;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        overflow_pending_q <= 1'b0;
+        flag_lost_q <= 1'b0;
+      end else begin
+        if (u_rpt.g_cell[c].u_cell.drop_count != '0) overflow_pending_q <= 1'b1;
+        else if (counted[c] && axi_bresp == 2'b00 && resp_overflow) overflow_pending_q <= 1'b0;
+        if (counted[c] && axi_bresp != 2'b00 && resp_overflow) flag_lost_q <= 1'b1;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (started_q && rst_n) begin
         if (!ctl.wr_pending[c]) begin
@@ -280,11 +298,11 @@ module ykp_rpt_seq
         if (counted[c]) begin
           ap_answered : assert (head_q[c] != tail_q[c]);
           ap_in_order : assert (resp_number - expected_number < SeqW'(16'h8000));
-          ap_overflow : assert (resp_overflow == (resp_number != expected_number));
         end
         ap_wr_index : assert (ctl.wr_index[c] == commit_q[c]);
         ap_outstanding : assert (sent_q[c] <= OutW'(OutMax));
         if (aw_new && axi_awid == cell_t'(c)) begin
+          ap_overflow : assert (axi_wdata[8] == overflow_pending_q);
           ap_write_slot :
           assert (skip_q[c] == '0 && axi_awaddr == ctl.ring_base[c]
               + (AxiAddrW'(RingLog2'(commit_q[c][RingLog2-1:0] + RingLog2'(sent_q[c]))) << 5));
