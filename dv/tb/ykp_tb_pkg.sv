@@ -11,6 +11,10 @@ package ykp_tb_pkg;
   localparam int unsigned NumCells = 2;
   localparam int unsigned RecWords = 4;
 
+  // A record written after a drop can carry its flag this many records ahead of the gap: the 68
+  // records that the report queue holds until their answers, with a margin.
+  localparam int unsigned FlagAhead = 74;
+
   typedef logic [RecWords-1:0][63:0] rec_t;
 
   // check counters
@@ -107,6 +111,14 @@ package ykp_tb_pkg;
     int unsigned write_errors[NumCells];
     int unsigned next_seq[NumCells];
 
+    // overflow flag: a lost record carried it, so the next counted record must; counted records
+    // that may repeat it because their writes went out before the flagged one was answered; a
+    // flag seen ahead of its gap, with its sequence number
+    bit flag_owed[NumCells];
+    int unsigned flag_repeats[NumCells];
+    bit flag_ahead[NumCells];
+    int unsigned flag_ahead_seq[NumCells];
+
     // records in ring order, for the software reads
     rec_t ring_record[NumCells][int unsigned];
     bit ring_error[NumCells][int unsigned];
@@ -163,6 +175,9 @@ package ykp_tb_pkg;
         written[c] = 0;
         write_errors[c] = 0;
         next_seq[c] = 0;
+        flag_owed[c] = 0;
+        flag_repeats[c] = 0;
+        flag_ahead[c] = 0;
         ring_record[c].delete();
         ring_error[c].delete();
         rring_base[c] = 0;
@@ -294,7 +309,7 @@ package ykp_tb_pkg;
       end
       if (verbose) $display("[%0d] cell %0d wrote record %s", cycle, cell_id, rec_text(rec));
       measure_latency(cell_id, rec, cycle);
-      compare(cell_id, rec);
+      compare(cell_id, rec, error);
     endfunction
 
     function void measure_latency(int cell_id, rec_t rec, longint unsigned cycle);
@@ -329,7 +344,53 @@ package ykp_tb_pkg;
       return ((observed ^ expected) & mask) == '0;
     endfunction
 
-    function void compare(int cell_id, rec_t rec);
+    // The overflow flag of a drop is pending from the drop until a record that carries it is
+    // answered OKAY and counted, and every record written while it is pending carries it. A flag
+    // may therefore sit on a queued record ahead of the gap, or on a few records in a row, and a
+    // lost record hands it on to the next counted one.
+    function void check_flag(int cell_id, int unsigned seq, int unsigned gap, bit overflow,
+                             bit lost);
+      bit fine = 1;
+      string why = "";
+      bit repeat_allowed = flag_repeats[cell_id] != 0 || flag_ahead[cell_id];
+
+      if (gap != 0 && !overflow && !flag_ahead[cell_id]) begin
+        fine = 0;
+        why  = $sformatf("expected seq %0d, no overflow flag (missing)", next_seq[cell_id]);
+      end
+      if (flag_owed[cell_id] && !lost && !overflow) begin
+        fine = 0;
+        why  = "no overflow flag, although a lost record before it carried the flag";
+      end
+      if (gap != 0) begin
+        flag_ahead[cell_id] = 0;
+      end else if (overflow && !flag_owed[cell_id] && !repeat_allowed) begin
+        flag_ahead[cell_id] = 1;
+        flag_ahead_seq[cell_id] = seq;
+      end
+      if (flag_ahead[cell_id] && ((seq - flag_ahead_seq[cell_id]) & 16'hFFFF) > FlagAhead) begin
+        fine = 0;
+        why = $sformatf("overflow flag at seq %0d with no dropped record", flag_ahead_seq[cell_id]);
+        flag_ahead[cell_id] = 0;
+      end
+      if (fine) check_pass();
+      else check_fail($sformatf("cell %0d seq %0d: %s", cell_id, seq, why));
+
+      // A counted record with the flag clears it, and the writes raised behind it before its
+      // answer (at most three) may repeat it.
+      if (overflow && lost) begin
+        flag_owed[cell_id] = 1;
+      end else if (overflow) begin
+        if (gap == 0 && !flag_owed[cell_id] && flag_repeats[cell_id] != 0) flag_repeats[cell_id]--;
+        else flag_repeats[cell_id] = 3;
+        flag_owed[cell_id] = 0;
+      end else if (!lost) begin
+        flag_owed[cell_id] = 0;
+        flag_repeats[cell_id] = 0;
+      end
+    endfunction
+
+    function void compare(int cell_id, rec_t rec, bit lost = 0);
       int unsigned seq = rec[0][31:16];
       bit overflow = rec[0][8];
       int unsigned gap;
@@ -342,27 +403,17 @@ package ykp_tb_pkg;
                    "cell %0d record with cell field %0d: %s", cell_id, rec[0][9], rec_text(rec)));
       end
       gap = (seq - next_seq[cell_id]) & 16'hFFFF;
-      if (gap == 0 && overflow) begin
-        check_fail($sformatf("cell %0d seq %0d: overflow flag set with no gap", cell_id, seq));
-      end else if (gap != 0 && !overflow) begin
-        check_fail($sformatf(
-                   "cell %0d seq %0d: expected seq %0d, no overflow flag (%s)",
-                   cell_id,
-                   seq,
-                   next_seq[cell_id],
-                   gap >= 16'h8000 ? "duplicate" : "missing"
-                   ));
-      end else if (gap >= 16'h8000) begin
+      if (gap >= 16'h8000) begin
         check_fail($sformatf(
                    "cell %0d seq %0d: sequence went back from %0d", cell_id, seq, next_seq[cell_id]
                    ));
       end else begin
-        check_pass();
+        check_flag(cell_id, seq, gap, overflow, lost);
       end
       next_seq[cell_id] = (seq + 1) & 16'hFFFF;
 
       // dropped records are skipped in the expected list
-      if (overflow && gap != 0 && gap < 16'h8000) begin
+      if (gap != 0 && gap < 16'h8000) begin
         for (int unsigned k = 0; k < gap && position[cell_id] < count; k++) begin
           $display("cell %0d expected record %0d dropped: %s", cell_id, position[cell_id],
                    rec_text(expect_list[cell_id].record[position[cell_id]]));
@@ -385,8 +436,9 @@ package ykp_tb_pkg;
       end
 
       mask = expect_list[cell_id].mask[position[cell_id]];
-      // the model cannot foresee drops caused by software pacing
-      if (overflow && gap != 0) mask[0][8] = 1'b0;
+      // The flag is checked by its own rule above: which record carries it depends on when each
+      // write went out, which the model does not know.
+      mask[0][8] = 1'b0;
       if (masked_equal(rec, expect_list[cell_id].record[position[cell_id]], mask)) begin
         check_pass();
       end else begin
@@ -490,6 +542,14 @@ package ykp_tb_pkg;
       if (errors_behind != 0)
         check_true($sformatf("%0d error responses with writes behind them", errors_behind_seen),
                    errors_behind_seen != 0);
+      foreach (flag_ahead[c]) begin
+        if (flag_ahead[c])
+          check_fail($sformatf("cell %0d: overflow flag at seq %0d with no dropped record after it", c,
+                               flag_ahead_seq[c]));
+        if (flag_owed[c])
+          check_fail($sformatf("cell %0d: the overflow flag of a lost record reached no counted record",
+                               c));
+      end
     endfunction
   endclass
 
