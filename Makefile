@@ -45,7 +45,7 @@ TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_roo
 	ring_full queue_full err_desc err_axi err_lanes err_stall err_sparse err_reset err_overlap \
 	perf_throughput perf_isolation_w1 perf_isolation_w3 perf_isolation_w15 perf_gaps perf_format2 \
 	perf_budget perf_third_ready perf_abort perf_join_w15 perf_backlog err_stall_next owed_stall owed_abort order_refused rpt_error abort_queued abort_late abort_sweep fft_sat \
-	perf_abort_queued perf_abort_running rpt_latency_64 rpt_error_window
+	perf_abort_queued perf_abort_running rpt_latency_64 rpt_error_window rpt_overflow_error rpt_overflow_rewrite
 TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
 DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half guard_cut far_sidelobe

@@ -4,7 +4,7 @@
 python3 dv/run_case.py TEST [--seed N] [--sim-cmd CMD] [--plusarg +WORD ...]
 
 TEST is a case name in dv/tests/cases (without .json), one of the directed
-tests regs, desc_err, axi_err, abort and irq, or a test of CASE_TESTS, which plays
+tests of DIRECTED, or a test of CASE_TESTS, which plays
 its case with checks of its own. Without --sim-cmd the testbench is built and run with
 Verilator; with it, CMD is the simulator command line (file list, top and seed
 included) to which the test's plusargs are appended.
@@ -21,7 +21,7 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-DIRECTED = ("regs", "desc_err", "axi_err", "abort", "irq")
+DIRECTED = ("regs", "desc_err", "axi_err", "abort", "irq", "rpt_overflow_error", "rpt_overflow_rewrite")
 # tests of rings, errors and resets that play a case with checks of their own
 CASE_TESTS = {"ring_full": "err_ring", "queue_full": "err_queue", "err_desc": "err_desc", "err_axi": "err_axi",
               "err_lanes": "err_streams", "err_stall": "err_streams", "err_sparse": "err_sparse",

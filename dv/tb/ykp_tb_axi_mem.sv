@@ -86,6 +86,9 @@ module ykp_tb_axi_mem #(
   logic [1:0] read_error_burst_resp[$];
   int unsigned read_bursts[NumIds];
 
+  // write responses of an ID held back while set
+  bit hold_responses[NumIds];
+
   // timing knobs
   int unsigned ready_chance;
   int unsigned valid_chance;
@@ -160,6 +163,7 @@ module ykp_tb_axi_mem #(
       read_bursts[id] = 0;
       id_active[id] = 0;
       id_beat[id] = 0;
+      hold_responses[id] = 0;
     end
     beat_owner = 0;
     aw_queue.delete();
@@ -236,6 +240,10 @@ module ykp_tb_axi_mem #(
     read_error_id.push_back(id);
     read_error_burst.push_back(burst);
     read_error_burst_resp.push_back(resp);
+  endfunction
+
+  function automatic void hold_write_responses(int unsigned id, bit hold);
+    hold_responses[id] = hold;
   endfunction
 
   function automatic void clear_errors();
@@ -475,7 +483,8 @@ module ykp_tb_axi_mem #(
       pick = rng.below(NumIds);
       for (int k = 0; k < NumIds; k++) begin
         int id = (pick + k) % NumIds;
-        if (!write_resp_active && b_queue[id].size() != 0 && b_queue[id][0].head.due <= cycle) begin
+        if (!write_resp_active && !hold_responses[id] && b_queue[id].size() != 0 &&
+            b_queue[id][0].head.due <= cycle) begin
           b_current = b_queue[id].pop_front();
           write_resp_active = 1;
           if (b_current.head.resp == 2'b00) begin

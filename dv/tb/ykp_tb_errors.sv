@@ -1015,6 +1015,204 @@ module ykp_tb_errors;
     check_equal({"irq after the reset in a ", what}, tb.irq, 2'b00);
   endtask
 
+  // the error record of an invalid descriptor as the interface specification gives it
+  function automatic rec_t error_record(int cell_id, int unsigned seq, int unsigned index,
+                                        logic [63:0] word0, logic [63:0] word1, bit overflow);
+    rec_t rec;
+    rec[0] = {
+      8'h00, word1[63:56], word0[15:0], 16'(seq), 6'b0, 1'(cell_id), overflow, 8'(RecDescError)
+    };
+    rec[1] = {40'h0, 16'(index), 8'd1};
+    rec[2] = word0;
+    rec[3] = word1;
+    return rec;
+  endfunction
+
+  // software's read of one ring slot against the record expected there
+  task automatic check_slot(int cell_id, logic [39:0] ring_base, int unsigned ring_log2,
+                            int unsigned index, rec_t expected);
+    rec_t rec;
+    logic [39:0] address = ring_base + 40'(32 * (index % (1 << ring_log2)));
+    for (int w = 0; w < RecWords; w++) rec[w] = tb.u_mem.read_word(address + 40'(8 * w));
+    check_true($sformatf("cell %0d ring index %0d: read %s, expected %s", cell_id, index,
+                         rec_text(rec), rec_text(expected)),
+               ((rec ^ expected) & ErrorMask) == '0);
+    check_equal($sformatf("cell %0d ring index %0d (seq %0d) overflow flag", cell_id, index,
+                          expected[0][31:16]), rec[0][8], expected[0][8]);
+  endtask
+
+  // Every write of the records from first_seq on, made while the flag of the earlier drops is
+  // pending, must carry it. The flag stays pending until the first OKAY that counts for a record
+  // that carries it, so a write raised at or before that answer carries it and a later one not.
+  function automatic void check_flag_writes(int cell_id, int unsigned first_seq);
+    longint unsigned cleared = 0;
+    bit found = 0;
+    foreach (tb.u_mon.answers[cell_id][k]) begin
+      if (tb.u_mon.answers[cell_id][k].rec[0][31:16] < first_seq) continue;
+      if (!found && tb.u_mon.answers[cell_id][k].counted &&
+          tb.u_mon.answers[cell_id][k].resp == 2'b00 && tb.u_mon.answers[cell_id][k].rec[0][8])
+      begin
+        found   = 1;
+        cleared = tb.u_mon.answers[cell_id][k].answered;
+      end
+    end
+    check_true($sformatf("cell %0d: a record from seq %0d on carried the overflow flag and was counted",
+                         cell_id, first_seq), found);
+    foreach (tb.u_mon.answers[cell_id][k]) begin
+      if (tb.u_mon.answers[cell_id][k].rec[0][31:16] < first_seq) continue;
+      $display("cell %0d write of seq %0d at 0x%0h raised at %0d, answered at %0d with %0d%s, flag %0d",
+               cell_id, tb.u_mon.answers[cell_id][k].rec[0][31:16],
+               tb.u_mon.answers[cell_id][k].address, tb.u_mon.answers[cell_id][k].raised,
+               tb.u_mon.answers[cell_id][k].answered, tb.u_mon.answers[cell_id][k].resp,
+               tb.u_mon.answers[cell_id][k].counted ? "" : " (not counted)",
+               tb.u_mon.answers[cell_id][k].rec[0][8]);
+      check_equal($sformatf("cell %0d overflow flag of the write of seq %0d raised at cycle %0d",
+                            cell_id, tb.u_mon.answers[cell_id][k].rec[0][31:16],
+                            tb.u_mon.answers[cell_id][k].raised),
+                  tb.u_mon.answers[cell_id][k].rec[0][8],
+                  !found || tb.u_mon.answers[cell_id][k].raised <= cleared);
+    end
+  endfunction
+
+  task automatic wait_value(int cell_id, logic [11:0] offset, logic [31:0] value, string what);
+    bit reached;
+    wait_register(CellBase[cell_id] + offset, value, 32'hFFFF_FFFF, 20000, reached);
+    check_true($sformatf("cell %0d %s within 20,000 cycles", cell_id, what), reached);
+  endtask
+
+  // A record that carries the overflow flag is lost to an error response. The flag must stay
+  // pending and reach the first record counted after it. With rewrite clear, a ring of two takes
+  // records 0 and 1 and drops 2 to 4; software then reads both, record 5 is answered SLVERR and
+  // records 6 to 8 follow one at a time. With rewrite set, a ring of four takes records 0 to 3 and
+  // drops 4 and 5; records 6 to 8 are written with their answers held back, record 6 is answered
+  // SLVERR with 7 and 8 behind it, the rewrite of 7 is answered DECERR with 8 behind it, and
+  // record 9 follows the counted rewrite of 8.
+  task automatic test_overflow_lost(bit rewrite);
+    int cell_id = rewrite ? 1 : 0;
+    int other = 1 - cell_id;
+    int unsigned ring_log2 = rewrite ? 2 : 1;
+    int unsigned kept = 1 << ring_log2;
+    int unsigned dropped = rewrite ? 2 : 3;
+    int unsigned first = kept + dropped;
+    int unsigned last = first + 3;
+    int unsigned lost = rewrite ? 2 : 1;
+    logic [39:0] ring_base = 40'h00_0780_0000 + 40'(cell_id) * 40'h10_0000;
+    logic [63:0] word0[16];
+    logic [63:0] word1[16];
+
+    irq_check_on = 1;
+    tb.build_register_map();
+    tb.apply_reset(2 + rng.below(6));
+    // at least 20 cycles from write data to answer, so that the answers can be held in time
+    tb.u_mem.configure(tb.seed, 70, 80, 40, 20);
+    scoreboard.writes_allowed = 4;
+    program_rings(cell_id, 40'h00_0700_0000 + 40'(cell_id) * 40'h10_0000, 4, ring_base, ring_log2);
+    tb.reg_write(CellBase[cell_id] + RegIrqEnable, 32'hFF);
+    for (int i = 0; i <= last; i++) begin
+      put_invalid_desc(cell_id, i, 8'hD0 + 8'(i), word0[i], word1[i]);
+      expect_error_record(cell_id, i, i, word0[i], word1[i], 1);
+    end
+
+    // a ring that software does not read: the records past its size are dropped
+    tb.reg_write(CellBase[cell_id] + RegCtrl, 1);
+    tb.reg_write(CellBase[cell_id] + RegDringProd, first);
+    wait_value(cell_id, RegDringCons, first, "all descriptors of the full ring consumed");
+    wait_value(cell_id, RegCntDropped, dropped, "records dropped");
+    wait_value(cell_id, RegRringWr, kept, "the ring filled");
+    tb.wait_cycles(200);
+    reg_check(CellBase[cell_id] + RegStatus, 32'h1, $sformatf("cell %0d STATUS with the ring full",
+                                                             cell_id));
+    reg_check(CellBase[cell_id] + RegIrqStatus, 32'h13, $sformatf(
+              "cell %0d IRQ_STATUS with the ring full", cell_id));
+    for (int i = 0; i < kept; i++)
+      check_slot(cell_id, ring_base, ring_log2, i, error_record(cell_id, i, i, word0[i], word1[i], 0));
+    tb.drain_ring(cell_id);
+    reg_check(CellBase[cell_id] + RegRringRd, kept, $sformatf("cell %0d RRING_RD after the read",
+                                                             cell_id));
+
+    if (!rewrite) begin
+      // record 5 carries the flag and is answered SLVERR
+      tb.u_mem.add_write_error(ring_base + 40'(32 * ((first - dropped) % kept)), 2'b10);
+      tb.reg_write(CellBase[cell_id] + RegDringProd, first + 1);
+      wait_value(cell_id, RegCntRptError, 1, "record lost to SLVERR");
+      tb.wait_cycles(100);
+      reg_check(CellBase[cell_id] + RegRringWr, kept, $sformatf(
+                "cell %0d RRING_WR after the lost record", cell_id));
+      reg_check(CellBase[cell_id] + RegStatus, 32'h9, $sformatf(
+                "cell %0d STATUS after the lost record", cell_id));
+      reg_check(CellBase[cell_id] + RegIrqStatus, 32'h1B, $sformatf(
+                "cell %0d IRQ_STATUS after the lost record", cell_id));
+
+      // records 6 to 8 one at a time, each read by software before the next
+      for (int i = first + 1; i <= last; i++) begin
+        tb.reg_write(CellBase[cell_id] + RegDringProd, i + 1);
+        wait_value(cell_id, RegRringWr, i + 1 - dropped - lost, $sformatf("record %0d written", i));
+        check_slot(cell_id, ring_base, ring_log2, i - dropped - lost, error_record(
+                   cell_id, i, i, word0[i], word1[i], i == first + 1));
+        tb.drain_ring(cell_id);
+      end
+    end else begin
+      // records 6 to 8 with their answers held back; record 6 answered SLVERR, the rewrite of 7
+      // answered DECERR (bursts 5 and 8 of the cell)
+      tb.u_mem.add_write_error_burst(cell_id, kept + 1, 2'b10);
+      tb.u_mem.add_write_error_burst(cell_id, kept + 4, 2'b11);
+      tb.u_mem.hold_write_responses(cell_id, 1);
+      tb.reg_write(CellBase[cell_id] + RegDringProd, first + 3);
+      tb.u_watchdog.arm(20000, "three record writes outstanding");
+      while (tb.u_mon.outstanding[cell_id] < 3 && !tb.u_watchdog.fired) @(posedge tb.clk);
+      tb.u_watchdog.disarm();
+      tb.wait_cycles(50);
+      check_equal($sformatf("cell %0d writes outstanding before the answers", cell_id),
+                  tb.u_mon.outstanding[cell_id], 3);
+
+      // hold the answers again until both rewrites are out
+      tb.u_mem.hold_write_responses(cell_id, 0);
+      tb.u_watchdog.arm(20000, "answers of the first writes");
+      while (tb.u_mon.answers[cell_id].size() < kept + 3 && !tb.u_watchdog.fired)
+        @(posedge tb.clk);
+      tb.u_mem.hold_write_responses(cell_id, 1);
+      while (tb.u_mon.outstanding[cell_id] < 2 && !tb.u_watchdog.fired) @(posedge tb.clk);
+      tb.u_watchdog.disarm();
+      tb.wait_cycles(50);
+      check_equal($sformatf("cell %0d rewrites outstanding", cell_id),
+                  tb.u_mon.outstanding[cell_id], 2);
+      tb.u_mem.hold_write_responses(cell_id, 0);
+      wait_value(cell_id, RegCntRptError, 2, "two records lost");
+      wait_value(cell_id, RegRringWr, kept + 1, "the rewrite of record 8 counted");
+      check_slot(cell_id, ring_base, ring_log2, kept, error_record(
+                 cell_id, first + 2, first + 2, word0[first+2], word1[first+2], 1));
+      tb.drain_ring(cell_id);
+
+      // record 9 after the flag has been counted
+      tb.reg_write(CellBase[cell_id] + RegDringProd, last + 1);
+      wait_value(cell_id, RegRringWr, kept + 2, "record 9 written");
+      check_slot(cell_id, ring_base, ring_log2, kept + 1, error_record(
+                 cell_id, last, last, word0[last], word1[last], 0));
+      tb.drain_ring(cell_id);
+    end
+
+    tb.wait_cycles(200);
+    check_flag_writes(cell_id, first);
+    reg_check(CellBase[cell_id] + RegCntDropped, dropped, $sformatf("cell %0d CNT_DROPPED", cell_id));
+    reg_check(CellBase[cell_id] + RegCntRptError, lost, $sformatf("cell %0d CNT_RPT_ERROR", cell_id
+              ));
+    reg_check(CellBase[cell_id] + RegCntDescError, last + 1, $sformatf("cell %0d CNT_DESC_ERROR",
+                                                                       cell_id));
+    reg_check(CellBase[cell_id] + RegDringCons, last + 1, $sformatf("cell %0d DRING_CONS", cell_id));
+    reg_check(CellBase[cell_id] + RegRringWr, last + 1 - dropped - lost, $sformatf(
+              "cell %0d RRING_WR", cell_id));
+    reg_check(CellBase[cell_id] + RegStatus, 32'h9, $sformatf(
+              "cell %0d STATUS, enabled with a write error and no slot in use", cell_id));
+    reg_check(CellBase[cell_id] + RegIrqStatus, 32'h1B, $sformatf("cell %0d IRQ_STATUS", cell_id));
+    check_equal($sformatf("irq[%0d]", cell_id), tb.irq[cell_id], 1);
+    reg_check(CellBase[other] + RegIrqStatus, 0, $sformatf("cell %0d IRQ_STATUS", other));
+    reg_check(CellBase[other] + RegRringWr, 0, $sformatf("cell %0d RRING_WR", other));
+    check_equal($sformatf("cell %0d write errors seen", cell_id), scoreboard.write_errors[cell_id],
+                lost);
+    scoreboard.final_check();
+    $display("%0d irq reads checked against IRQ_STATUS and IRQ_ENABLE", irq_reads_checked);
+  endtask
+
   // interrupt events, enables and W1C
   task automatic test_irq();
     logic [63:0] word0;

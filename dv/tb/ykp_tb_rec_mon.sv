@@ -25,15 +25,30 @@ module ykp_tb_rec_mon (
   import ykp_tb_pkg::*;
 
   typedef struct {
-    logic [0:0]  id;
+    logic [0:0] id;
     logic [39:0] address;
+    longint unsigned raised;
   } head_t;
 
   typedef struct {
     logic [39:0] address;
     rec_t rec;
     int unsigned beats;
+    longint unsigned raised;
   } pending_t;
+
+  // every answered write of a cell, in answer order, with the cycle its awvalid rose
+  typedef struct {
+    logic [39:0] address;
+    rec_t rec;
+    longint unsigned raised;
+    longint unsigned answered;
+    logic [1:0] resp;
+    bit counted;
+  } answer_t;
+
+  answer_t answers[2][$];
+  longint unsigned raise_cycle;
 
   head_t aw_queue[$];
   rec_t w_queue[$];
@@ -67,6 +82,8 @@ module ykp_tb_rec_mon (
       w_count_queue.delete();
       wait_b[0].delete();
       wait_b[1].delete();
+      answers[0].delete();
+      answers[1].delete();
       for (int id = 0; id < 2; id++) begin
         outstanding[id] = 0;
         sent[id] = 0;
@@ -76,12 +93,16 @@ module ykp_tb_rec_mon (
       aw_wait = 0;
     end else begin
       // writes whose address has been raised, up to and including this cycle
-      if (awvalid && !aw_wait) sent[awid]++;
+      if (awvalid && !aw_wait) begin
+        sent[awid]++;
+        raise_cycle = cycle;
+      end
       aw_wait = awvalid && !awready;
       if (awvalid && awready) begin
         head_t head;
         head.id = awid;
         head.address = awaddr;
+        head.raised = raise_cycle;
         aw_queue.push_back(head);
       end
       if (wvalid && wready) begin
@@ -101,6 +122,7 @@ module ykp_tb_rec_mon (
         pending.address = head.address;
         pending.rec = w_queue.pop_front();
         pending.beats = w_count_queue.pop_front();
+        pending.raised = head.raised;
         wait_b[head.id].push_back(pending);
       end
       if (awvalid && awready && scoreboard != null && scoreboard.writes_allowed != 0) begin
@@ -117,8 +139,16 @@ module ykp_tb_rec_mon (
           check_fail($sformatf("B: response on ID %0d with no write complete", bid));
         end else begin
           pending_t pending;
+          answer_t answer;
           pending = wait_b[bid].pop_front();
           responses[bid]++;
+          answer.address = pending.address;
+          answer.rec = pending.rec;
+          answer.raised = pending.raised;
+          answer.answered = cycle;
+          answer.resp = bresp;
+          answer.counted = skip[bid] == 0;
+          answers[bid].push_back(answer);
           if (skip[bid] != 0) begin
             skip[bid]--;
             rewritten[bid]++;
