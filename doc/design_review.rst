@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. Rows DR-17 to DR-22 come from a second reading of the plan against the requirements, in which nothing was run; each was then tried on the design, and the fix column says whether the design already handled it. Rows DR-23 to DR-33 come from the review of the changed plan (forward FFT scaling, window guard register, sidelobe rule by distance, capture and abort bookkeeping, front-end arithmetic), with two found while the change was built. Rows DR-34 and DR-35 record two later changes to the architecture, the abort of the forward FFT's queued work and several report writes in flight, each with the case that showed the need for it. Rows DR-36 to DR-40 come from the review of that changed plan by one reviewer who had no part in it; each was then checked against the design, and the fix column says whether the design already handled it. The last column names the test or run that covers the row, or says that none does yet.
+The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. Each finding below is a case that they worked through the plan and showed to fail, with the fix that the design now carries. Rows DR-12 to DR-16 come from a later change to the detection method, which was reviewed the same way before it landed. Rows DR-17 to DR-22 come from a second reading of the plan against the requirements, in which nothing was run; each was then tried on the design, and the fix column says whether the design already handled it. Rows DR-23 to DR-33 come from the review of the changed plan (forward FFT scaling, window guard register, sidelobe rule by distance, capture and abort bookkeeping, front-end arithmetic), with two found while the change was built. Rows DR-34 and DR-35 record two later changes to the architecture, the abort of the forward FFT's queued work and several report writes in flight, each with the case that showed the need for it. Rows DR-36 to DR-40 come from the review of that changed plan by one reviewer who had no part in it; each was then checked against the design, and the fix column says whether the design already handled it. Rows DR-41 to DR-48 come from the review, by one reviewer given only the requirements and the changed plan, of three later changes: a waiting state in the arbitration with credit kept, no detection without a noise estimate or on a zero peak, and an overflow flag that stays pending until a record carrying it is counted. The last column names the test or run that covers the row, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -205,13 +205,53 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR-39
      - A record that carries the overflow flag is lost to an error response. The records behind it were stamped without the flag, so software sees a gap with no flag, which the specification calls a write-error loss although a record was also dropped.
      - low
-     - Not fixed in this release: the flag is stamped when a record enters the report queue. ``CNT_DROPPED`` still counts the drop. Stamping the flag at each write and keeping it pending until a record that carries it is answered OKAY is the fix, and it is listed in the known issues.
-     - none
+     - Fixed: the flag is no longer stamped when a record enters the report queue. A drop makes the cell's flag pending, every write issued while it is pending carries it, and it stays pending until such a write is answered OKAY and counted (DR-43 refines when).
+     - top-level tests ``rpt_overflow_error`` (the case above) and ``rpt_overflow_rewrite`` (an error on a flagged write and on its rewrite); formal ``ykp_rpt_seq``
    * - DR-40
      - AXI4 lets write data come before its address. If a cell's write data could precede its ``awvalid``, the set of writes behind an error response, which is defined by ``awvalid``, would not be visible at the ports, and a shared W channel could pair one cell's data with the other cell's address.
      - low
      - No change: the block never raises ``wvalid`` of a burst before its ``awvalid``, as the interface specification states, so the set is defined at the ports.
      - the testbench's AXI checker in every top-level test
+   * - DR-41
+     - Changed plan: only eligible cells are replenished. With equal weights of 15 and cell B at 64 roots, B waits for a PDP buffer at an occasion change while A runs alone and is replenished to 15 quanta. B comes back with 2 quanta against A's 14, and under the larger-credit rule A is granted 12 items in a row. B is 13 items short of its share when A has issued its 64th item, and a cell of short roots with weight 1 gets 40 % of the correlator where it is entitled to 50 %.
+     - high
+     - When no eligible cell can pay, every eligible cell and every waiting cell whose credit is below the cost of its item adds its quantum, so a waiting cell never comes back behind a fresh quantum of the other cell. Credit still never exceeds the quantum plus 3.
+     - top-level tests ``perf_isolation_w1``, ``_w3``, ``_w15``, ``perf_weight_short_9_6``, ``_14_2``, ``_8_1``, ``perf_weight_long_15_9``; formal ``ykp_sched_deficit`` (deficit bound, credit kept while waiting)
+   * - DR-42
+     - Changed plan: a cell whose next occasion is queued while both of its PDP buffers still hold the previous occasion's roots goes from no work to waiting with zero credit, and then to eligible without a join. It waits while the other cell spends up to 15 quanta, 5,768 cycles in the reviewer's model.
+     - medium
+     - A cell enters the round only in a decision cycle in which it is eligible. A cell whose first item waits for a PDP buffer after a time without work therefore joins when the buffer comes back, and a joining cell is granted first.
+     - formal ``ykp_sched_deficit`` (a joining cell waits for at most one grant of the other cell); top-level test ``perf_join_w15``
+   * - DR-43
+     - Changed plan: a 4-slot ring is full and record 4 is dropped. Record 5 is written with the flag, and while its write is outstanding record 6 is dropped. The OKAY of record 5 clears the flag, and record 7 is written without it, so no record reports the second drop.
+     - medium
+     - The flag stays pending until a record that carries it, and whose write was issued in or after the cycle of the last drop, is answered OKAY and counted.
+     - top-level test ``rpt_overflow_inflight``; formal ``ykp_rpt_seq``
+   * - DR-44
+     - Changed plan: the plan gives no release of a PDP buffer whose root will never be detected. A waiting cell's occasion expires with root r − 1 in detection and root r still in the IFFT. If the buffer of root r were freed only after detection, two such expiries would leave the cell waiting for ever.
+     - medium
+     - Already handled: the buffer of an open root of a killed occasion is returned in the cycle of the kill, and a root whose last item was granted is completed and detected (scheduler specification, PDP buffers).
+     - top-level tests ``perf_budget``, ``perf_abort_running``, ``abort_sweep``
+   * - DR-45
+     - Changed plan: a 256-point profile with 250 zero points and six points of 1 in six windows, with a pre-threshold factor of 2, gives a noise sum of zero over 250 points. Threshold A is then zero, and each of the six points is detected with ``THRESH_B`` of 1 or less.
+     - low
+     - Not changed: such a profile was not produced from radio input. The forward FFT normalizes each block, and noise-only windows of the fixed-point model had peaks of at least about 28,000 at input levels from 1 to 20,000 rms, with no zero point. A noise floor of one unit in the group test would close it. Listed in the known issues.
+     - none
+   * - DR-46
+     - The isolation bound of about 75,000 cycles assumes that cell A's capture ends no later than cell B's. If B's capture ends one cycle earlier while neither cell has an occasion in correlation, A waits for B's four transforms, about 4,400 cycles, and its bound becomes about 79,350 cycles.
+     - low
+     - No change: the bound is still within 80,000 cycles. Once cell B has a backlog, an occasion of B is in correlation whenever A's capture ends, and the forward FFT serves A first.
+     - top-level tests ``perf_isolation_w1``, ``_w3``, ``_w15`` (cell A worst 73,528 cycles)
+   * - DR-47
+     - Changed plan: one drop followed by four writes in a row flags all four records, although the event table says "flag in the next record". The plan does not say what an abort does to a pending flag, or that a record written again keeps its sequence number.
+     - low
+     - The interface specification states that every record written while the flag is pending carries it, so a record already in the report queue at the drop can carry it, that a lost record keeps its sequence number, and that an abort changes neither the pending flag nor the sequence number. The event table says "overflow flag pending".
+     - top-level tests ``rpt_overflow_error``, ``rpt_overflow_rewrite``, ``ring_full``, ``queue_full``
+   * - DR-48
+     - Changed plan: "has credit" and "at its quantum" leave open whether a cell with less credit than its item's cost can be granted and how much a join gives. "Alternate item by item" holds only for items of one size, and a cell of short roots loses up to one item of the other cell each time its PDP buffer comes back, so it does not get all it can use.
+     - low
+     - The scheduler specification uses "can pay" (credit at least the item's cost) and a quantum of four times ``WEIGHT`` in quarter quanta, states alternation for equal weights and items of one size, and states the loss at each buffer return.
+     - scheduler specification, Arbitration
 
 Uplink equalizer
 ----------------
