@@ -32,7 +32,7 @@ The table has one record per cell and descriptor slot, eight in all, because a s
    * - closed
      - token sent, waiting for ``slot_free`` from the detector
 
-A capture event or transform result is taken one per cycle, with ``fft_done`` ahead of ``cap_evt`` when both are offered, and updates the record one cycle later. The first ``fft_done`` for an idle slot opens it. ``CapDone`` moves an idle or open record to wait and loads the budget counter from the slot's ``budget``. A record in wait whose repetitions are all transformed (one, or two when ``two_reps`` is set) is queued in the next cycle.
+Capture events and transform results each enter a register of one entry. From the second cycle after reset ``fft_done.ready`` is high, and so is ``cap_evt.ready`` except in a cycle in which the capture register holds an event and a transform result is taken. One event is taken from the registers per cycle: a transform result in the cycle after its transfer, and a capture event in the first cycle after its transfer in which no transform result is taken. A transform result therefore goes ahead of every capture event not yet taken, including one transferred in the same or an earlier cycle. An event updates the record at the end of the cycle in which it is taken. The first ``fft_done`` for an idle slot opens it. ``CapDone`` moves an idle or open record to wait and loads the budget counter from the slot's ``budget``. A record in wait whose repetitions are all transformed (one, or two when ``two_reps`` is set) is queued in the next cycle.
 
 Processing queue
 ~~~~~~~~~~~~~~~~
@@ -75,7 +75,7 @@ An open root of a killed occasion never reaches the detector. Its buffer is retu
 Budgets and expiry
 ~~~~~~~~~~~~~~~~~~
 
-The budget counter of a record starts at ``budget`` in the cycle that follows the acceptance of ``CapDone`` and counts down once per cycle while the record is in wait or queued. When it reaches zero the occasion expires. An occasion also expires when ``CapReclaim`` names one of its halves, or when a third occasion of its cell becomes ready while it is the oldest queued. A reclaim that names a half of an occasion still in capture expires it when its ``CapDone`` arrives. The counter stops when the last item of the occasion is granted. The report of that grant, one cycle later, takes precedence over a budget or a reclaim of the same cycle, so an occasion whose items were all issued always ends with status ok. Each expiry pulses ``ctl.expired`` for its cell once, in the cycle its token is loaded.
+The budget counter of a record starts at ``budget`` in the cycle after ``CapDone`` is taken and counts down once per cycle while the record is in wait or queued. When it reaches zero the occasion expires. An occasion also expires when ``CapReclaim`` names one of its halves, or when a third occasion of its cell becomes ready while it is the oldest queued. A reclaim that names a half of an occasion still in capture expires it when its ``CapDone`` arrives. The counter stops when the last item of the occasion is granted. The report of that grant, one cycle later, takes precedence over a budget or a reclaim of the same cycle, so an occasion whose items were all issued always ends with status ok. Each expiry pulses ``ctl.expired`` for its cell once, in the cycle its token is loaded.
 
 Ending an occasion
 ~~~~~~~~~~~~~~~~~~
@@ -122,7 +122,7 @@ The correlator may still read a half while the killed or last item of its occasi
 
 Within a cell the FFT returns transforms in the order of their jobs, so an owed transform always arrives before any transform of a later occasion in the same slot and repetition, and ``fft_done`` is matched to the owed flag first. ``ctl.owed[c]`` is high while any occasion of cell c owes a transform.
 
-A pending free is issued on ``half.sched_free`` when the half is in CORRELATE, one per cycle, and is dropped if the half is found FREE or in CAPTURE. A reclaimed half is removed from its record, so it is never freed by the scheduler.
+One pending free is picked per cycle, from the halves in CORRELATE that the front end does not take in that cycle (``half.fe_take``) and that are not being freed, and it is issued on ``half.sched_free`` from a register in the next cycle, when the half is still in CORRELATE. The pending flag is cleared when the free is picked, so a half is freed once. A pending free is dropped if the half is found FREE or in CAPTURE. A reclaimed half is removed from its record, so it is never freed by the scheduler.
 
 Report writer
 -------------
@@ -177,7 +177,7 @@ Responses of a cell answer its writes in order, so each answers the oldest write
 Checkers and proofs
 -------------------
 
-``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, owed transforms set once and matched by their ``fft_done``, halves owned by a record in CORRELATE (or in CAPTURE until its reclaim event), no pending free of an owned half, the deficit bound, the kept credit of a waiting cell, the waits of an eligible and of a joining cell, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
+``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE and pending in the cycle before, a ``cap_evt.ready`` that is low only behind a transform result, owed transforms set once and matched by their ``fft_done``, halves owned by a record in CORRELATE (or in CAPTURE until its reclaim event), no pending free of an owned half, the deficit bound, the kept credit of a waiting cell, the waits of an eligible and of a joining cell, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
 
 .. list-table::
    :header-rows: 1

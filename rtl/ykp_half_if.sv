@@ -62,7 +62,15 @@ interface ykp_half_if;
 
   modport fft(input state, output fft_done, output fft_done_cell, output fft_done_half);
 
-  modport sched(input state, output sched_free, output sched_free_cell, output sched_free_half);
+  modport sched(
+      input state,
+      input fe_take,
+      input fe_take_cell,
+      input fe_take_half,
+      output sched_free,
+      output sched_free_cell,
+      output sched_free_half
+  );
 
   modport mon(
       input state,

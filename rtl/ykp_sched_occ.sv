@@ -44,6 +44,9 @@ module ykp_sched_occ
 
     // half release
     input half_state_e [NumCells-1:0][NumHalves-1:0] half_state,
+    input logic fe_take,
+    input cell_t fe_take_cell,
+    input half_t fe_take_half,
     output logic sched_free,
     output cell_t sched_free_cell,
     output half_t sched_free_half,
@@ -63,31 +66,35 @@ module ykp_sched_occ
 
   localparam int unsigned QueueDepth = 2;
 
-  // event intake, one event per cycle
+  // event intake
+  // Each source has a register of its own and a transform result is taken first, so
+  // cap_ready comes from registers and never waits on fft_valid.
   logic intake_en_q;
   logic ev_fft_q;
-  logic ev_cap_q;
+  logic cap_held_q;
+  logic ev_cap;
   cap_evt_t ev_cap_evt_q;
   fft_done_t ev_fft_done_q;
 
   // reset gates the readies so that nothing is taken while the flops are still unknown
   assign fft_ready = intake_en_q && rst_n;
-  assign cap_ready = fft_ready && !fft_valid;
+  assign cap_ready = fft_ready && !(cap_held_q && ev_fft_q);
+  assign ev_cap = cap_held_q && !ev_fft_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       intake_en_q <= 1'b0;
       ev_fft_q <= 1'b0;
-      ev_cap_q <= 1'b0;
+      cap_held_q <= 1'b0;
     end else begin
       intake_en_q <= 1'b1;
       ev_fft_q <= fft_valid && fft_ready;
-      ev_cap_q <= cap_valid && cap_ready;
+      if (cap_ready) cap_held_q <= cap_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    ev_cap_evt_q  <= cap_evt;
+    if (cap_ready) ev_cap_evt_q <= cap_evt;
     ev_fft_done_q <= fft_done;
   end
 
@@ -145,7 +152,7 @@ module ykp_sched_occ
     reclaim_hit = '0;
     for (int i = 0; i < NumOcc; i++) begin
       for (int p = 0; p < 2; p++) begin
-        reclaim_hit[i][p] = ev_cap_q && ev_cap_evt_q.kind == CapReclaim
+        reclaim_hit[i][p] = ev_cap && ev_cap_evt_q.kind == CapReclaim
             && ev_cap_evt_q.cell_id == cell_t'(i / NumSlots)
             && own_q[i][p] && half_q[i][p] == ev_cap_evt_q.half;
       end
@@ -181,7 +188,7 @@ module ykp_sched_occ
 
     for (int i = 0; i < NumOcc; i++) begin
       // capture outcomes from the front end
-      if (ev_cap_q && ev_cap_index == OccW'(i) && (st_q[i] == OccIdle || st_q[i] == OccOpen)) begin
+      if (ev_cap && ev_cap_index == OccW'(i) && (st_q[i] == OccIdle || st_q[i] == OccOpen)) begin
         unique case (ev_cap_evt_q.kind)
           CapIncomplete: begin
             end_now[i] = 1'b1;
@@ -281,7 +288,7 @@ module ykp_sched_occ
     logic wait_end;
     logic [1:0] arriving;
 
-    assign cap_end = ev_cap_q && ev_cap_index == OccW'(i)
+    assign cap_end = ev_cap && ev_cap_index == OccW'(i)
         && (st_q[i] == OccIdle || st_q[i] == OccOpen) && (ev_cap_evt_q.kind == CapIncomplete
         || ev_cap_evt_q.kind == CapAborted || (ev_cap_evt_q.kind == CapDone && doom_q[i]));
     assign wait_end = st_q[i] == OccWait
@@ -346,7 +353,7 @@ module ykp_sched_occ
         end
 
         // capture complete: the budget starts
-        if (ev_cap_q && ev_cap_index == OccW'(i) && ev_cap_evt_q.kind == CapDone
+        if (ev_cap && ev_cap_index == OccW'(i) && ev_cap_evt_q.kind == CapDone
             && (st_q[i] == OccIdle || st_q[i] == OccOpen)) begin
           st_q[i] <= OccWait;
           budget_q[i] <= cfg_budget[i];
@@ -401,19 +408,33 @@ module ykp_sched_occ
     end
   end
 
+  // a half that the front end takes in this cycle, or that is being freed, is not picked, so a
+  // registered free always finds its half still in CORRELATE
+  logic [NumCells-1:0][NumHalves-1:0] free_busy;
+  logic pick_any;
+  cell_t pick_cell;
+  half_t pick_half;
+
+  always_comb begin
+    free_busy = '0;
+    if (fe_take) free_busy[fe_take_cell][fe_take_half] = 1'b1;
+    if (sched_free) free_busy[sched_free_cell][sched_free_half] = 1'b1;
+  end
+
   always_comb begin
     free_drop = '0;
     free_pick = '0;
-    sched_free = 1'b0;
-    sched_free_cell = '0;
-    sched_free_half = '0;
+    pick_any  = 1'b0;
+    pick_cell = '0;
+    pick_half = '0;
     for (int c = 0; c < NumCells; c++) begin
       for (int h = 0; h < NumHalves; h++) begin
         if (half_state[c][h] == HalfFree || half_state[c][h] == HalfCapture) free_drop[c][h] = 1'b1;
-        if (free_pend_q[c][h] && half_state[c][h] == HalfCorrelate && !sched_free) begin
-          sched_free = 1'b1;
-          sched_free_cell = cell_t'(c);
-          sched_free_half = half_t'(h);
+        if (free_pend_q[c][h] && half_state[c][h] == HalfCorrelate && !free_busy[c][h]
+            && !pick_any) begin
+          pick_any = 1'b1;
+          pick_cell = cell_t'(c);
+          pick_half = half_t'(h);
           free_pick[c][h] = 1'b1;
         end
       end
@@ -421,8 +442,17 @@ module ykp_sched_occ
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) free_pend_q <= '0;
-    else free_pend_q <= (free_pend_q & ~free_drop & ~free_pick) | free_set;
+    if (!rst_n) begin
+      free_pend_q <= '0;
+      sched_free <= 1'b0;
+      sched_free_cell <= '0;
+      sched_free_half <= '0;
+    end else begin
+      free_pend_q <= (free_pend_q & ~free_drop & ~free_pick) | free_set;
+      sched_free <= pick_any;
+      sched_free_cell <= pick_cell;
+      sched_free_half <= pick_half;
+    end
   end
 
   // outputs

@@ -51,6 +51,7 @@ module ykp_sched_chk
     input logic [NumCells-1:0][1:0] queue_valid,
     input slot_t [NumCells-1:0][1:0] queue_slot,
     input logic ev_fft,
+    input logic cap_held,
     input logic [NumOcc-1:0][2:0] occ_state,
     input logic [NumOcc-1:0][1:0] occ_owed,
     input logic [NumOcc-1:0][1:0] occ_owed_set,
@@ -91,6 +92,14 @@ module ykp_sched_chk
 
   ap_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !cap_ready && !fft_ready);
+
+  // a capture event waits only behind a transform result already taken
+  logic run_q;
+
+  always_ff @(posedge clk) run_q <= rst_n;
+
+  ap_cap_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) run_q && !cap_ready |-> cap_held && ev_fft);
 
   // item handshake
   ap_item_hold :
@@ -154,6 +163,15 @@ module ykp_sched_chk
   ap_free_correlate :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_free |-> half_state[sched_free_cell][sched_free_half] == HalfCorrelate);
+
+  // a free leaves a register one cycle after its half was picked from the pending set
+  logic [NumCells-1:0][NumHalves-1:0] free_pend_last_q;
+
+  always_ff @(posedge clk) free_pend_last_q <= free_pend;
+
+  ap_free_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_free |-> free_pend_last_q[sched_free_cell][sched_free_half]);
 
   // round membership, rebuilt from eligibility
   logic [NumCells-1:0] in_round_q;
@@ -343,6 +361,7 @@ bind ykp_sched ykp_sched_chk u_chk (
     .queue_valid    (u_occ.q_valid_q),
     .queue_slot     (u_occ.q_slot_q),
     .ev_fft         (u_occ.ev_fft_q),
+    .cap_held       (u_occ.cap_held_q),
     .occ_state      (u_occ.st_q),
     .occ_owed       (u_occ.owed_q),
     .occ_owed_set   (u_occ.owed_set),
