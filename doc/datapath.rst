@@ -194,6 +194,12 @@ The table below gives, for every link of ``ykp_top`` and each direction, the mem
      -
      -
    * - ``half``
+     - ``ykp_fe``
+     - ``ykp_sched``
+     -
+     -
+     - ``fe_take``, ``fe_take_cell``, ``fe_take_half``
+   * - ``half``
      - ``ykp_smem``
      - ``ykp_sched``
      - ``state``
@@ -208,9 +214,9 @@ The table below gives, for every link of ``ykp_top`` and each direction, the mem
    * - ``half``
      - ``ykp_sched``
      - ``ykp_smem``
-     -
-     -
      - ``sched_free``, ``sched_free_cell``, ``sched_free_half``
+     -
+     -
    * - ``pdp_done``
      - ``ykp_corr``
      - ``ykp_det``
