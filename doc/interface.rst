@@ -300,7 +300,7 @@ Each cell c has a register block at 0x100 (cell 0) and 0x200 (cell 1). Offsets b
      - 0
      - antenna blocks of the cell whose forward transform saturated at least one value
 
-``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET`` and ``GUARD`` are sampled into the occasion in the cycle its descriptor fetch is started, so a write affects only descriptors fetched after it. ``WEIGHT`` takes effect at the scheduler's next replenishment.
+``THRESH_A``, ``THRESH_B``, ``SIDELOBE``, ``PRE_THRESH``, ``BUDGET`` and ``GUARD`` are sampled into the occasion in the cycle its descriptor fetch is started, so a write affects only descriptors fetched after it. ``WEIGHT`` is used by the scheduler from the second cycle after its access phase, at its next join or replenishment.
 
 Descriptor ring
 ---------------

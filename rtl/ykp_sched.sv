@@ -290,6 +290,15 @@ module ykp_sched
 
   assign decide = out_free && !token_load && gen_busy == '0;
 
+  // weights enter a register before the credit logic, which keeps the host's register read off
+  // the path to the generators
+  logic [NumCells-1:0][WeightW-1:0] weight_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) weight_q <= '0;
+    else weight_q <= ctl.weight;
+  end
+
   ykp_sched_arb #(
       .CreditW(CreditW)
   ) u_arb (
@@ -299,7 +308,7 @@ module ykp_sched
       .eligible  (eligible),
       .waiting   (waiting),
       .short_item(short_item),
-      .weight    (ctl.weight),
+      .weight    (weight_q),
       .grant     (grant),
       .grant_cell(grant_cell),
       .replenish (replenish),

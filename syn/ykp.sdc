@@ -17,12 +17,12 @@ set_load 0.01 [all_outputs]
 # specification.
 set joint_members {
   ykp_host {arm.arm_valid arm.arm_ready arm.marker rec.host_valid rec.host_ready rpt.ring_log2
-    rpt.wr_pending sched.weight sched.owed}
+    rpt.wr_pending sched.owed}
   ykp_fe {arm.arm_valid arm.arm_ready arm.marker cap_evt.ready fft_job.job fft_job.valid fft_job.ready
     half.fe_*}
   ykp_smem {half.fe_* fft_port0.rdata fft_port1.rdata}
   ykp_fft {job.job job.valid job.ready done.valid done.ready port0.rdata port1.rdata}
-  ykp_sched {cap_evt.ready fft_done.valid fft_done.ready half.fe_take* ctl.weight ctl.owed item.valid
+  ykp_sched {cap_evt.ready fft_done.valid fft_done.ready half.fe_take* ctl.owed item.valid
     item.ready}
   ykp_corr {item.valid item.ready done.done done.valid done.ready pdp_rd.rdata pdp_rd.en root.prep_ready}
   ykp_det {done.done done.valid done.ready pdp_rd.rdata pdp_rd.en}

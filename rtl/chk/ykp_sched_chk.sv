@@ -350,7 +350,7 @@ bind ykp_sched ykp_sched_chk u_chk (
     .waiting        (waiting),
     .short_item     (short_item),
     .credit         (credit),
-    .weight         (ctl.weight),
+    .weight         (weight_q),
     .replenish      (replenish),
     .buf_busy       (buf_busy_q),
     .buf_open       (buf_open_q),
