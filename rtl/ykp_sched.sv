@@ -77,6 +77,9 @@ module ykp_sched
       .slot_free_cell (recycle.slot_cell),
       .slot_free_index(recycle.slot_index),
       .half_state     (half.state),
+      .fe_take        (half.fe_take),
+      .fe_take_cell   (half.fe_take_cell),
+      .fe_take_half   (half.fe_take_half),
       .sched_free     (half.sched_free),
       .sched_free_cell(half.sched_free_cell),
       .sched_free_half(half.sched_free_half),
@@ -287,6 +290,15 @@ module ykp_sched
 
   assign decide = out_free && !token_load && gen_busy == '0;
 
+  // weights enter a register before the credit logic, which keeps the host's register read off
+  // the path to the generators
+  logic [NumCells-1:0][WeightW-1:0] weight_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) weight_q <= '0;
+    else weight_q <= ctl.weight;
+  end
+
   ykp_sched_arb #(
       .CreditW(CreditW)
   ) u_arb (
@@ -296,7 +308,7 @@ module ykp_sched
       .eligible  (eligible),
       .waiting   (waiting),
       .short_item(short_item),
-      .weight    (ctl.weight),
+      .weight    (weight_q),
       .grant     (grant),
       .grant_cell(grant_cell),
       .replenish (replenish),
