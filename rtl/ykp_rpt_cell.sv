@@ -362,16 +362,21 @@ module ykp_rpt_cell
     end
   end
 
-  // The overflow flag is pending from a drop until a write that carries it is answered OKAY and
-  // counted. A write issued in the cycle of the drop carries it too.
-  logic [OutDepth-1:0] carried_q;
+  // The overflow flag is pending from a drop until a write that carries it and was issued in or
+  // after the cycle of the last drop is answered OKAY and counted. A drop therefore takes the right
+  // to clear from every entry except one issued in the same cycle, which carries the flag.
+  logic [OutDepth-1:0] clears_q;
 
   assign head_overflow  = overflow_q || drop_count != '0;
-  assign overflow_clear = counted && resp_ok && carried_q[out_rd_ptr_q];
+  assign overflow_clear = counted && resp_ok && clears_q[out_rd_ptr_q];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) carried_q <= '0;
-    else if (pop) carried_q[issue_ptr] <= head_overflow;
+    if (!rst_n) begin
+      clears_q <= '0;
+    end else begin
+      if (drop_count != '0) clears_q <= '0;
+      if (pop) clears_q[issue_ptr] <= head_overflow;
+    end
   end
 
   assign wr_index = wr_index_q;
