@@ -208,14 +208,18 @@ module ykp_rpt_chk
     logic [2:0] w_head_q;
     logic [2:0] w_tail_q;
     logic [7:0][SeqW:0] w_rec_q;
+    logic [2:0] aw_tail_q;
+    logic [7:0] w_stale_q;
     logic [SeqW-1:0] resp_seq;
     logic resp_overflow;
+    logic resp_clears;
 
     assign response = b_accept && axi_bid == cell_t'(c);
     assign counted = response && skip_q == '0;
     assign sent_now = sent_q + OutW'(aw_new && axi_awid == cell_t'(c));
     assign resp_seq = w_rec_q[w_head_q][SeqW-1:0];
     assign resp_overflow = w_rec_q[w_head_q][SeqW];
+    assign resp_clears = resp_overflow && !w_stale_q[w_head_q];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -227,6 +231,8 @@ module ykp_rpt_chk
         overflow_pending_q <= 1'b0;
         w_head_q <= '0;
         w_tail_q <= '0;
+        aw_tail_q <= '0;
+        w_stale_q <= '0;
       end else begin
         sent_q <= sent_now - OutW'(response);
         if (counted && axi_bresp != 2'b00) skip_q <= sent_now - OutW'(1);
@@ -237,8 +243,15 @@ module ykp_rpt_chk
           last_seq_q <= resp_seq;
         end
         if (drop_now[c]) overflow_pending_q <= 1'b1;
-        else if (counted && axi_bresp == 2'b00 && resp_overflow) overflow_pending_q <= 1'b0;
+        else if (counted && axi_bresp == 2'b00 && resp_clears) overflow_pending_q <= 1'b0;
         if (w_accept && beat_q == '0 && w_cell == cell_t'(c)) w_tail_q <= w_tail_q + 3'd1;
+        // a drop in or after the cycle in which a write's awvalid rises came after its issue, so
+        // that write can no longer clear the flag
+        if (drop_now[c]) w_stale_q <= '1;
+        if (aw_new && axi_awid == cell_t'(c)) begin
+          w_stale_q[aw_tail_q] <= drop_now[c];
+          aw_tail_q <= aw_tail_q + 3'd1;
+        end
         if (response) w_head_q <= w_head_q + 3'd1;
       end
     end
@@ -256,9 +269,10 @@ module ykp_rpt_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         counted |-> resp_seq - last_seq_q != '0 && resp_seq - last_seq_q < SeqW'(1 << (SeqW - 1)));
 
-    // The overflow flag is pending from a drop until a write that carries it is answered OKAY and
-    // counted, and exactly the writes raised while it is pending carry it. A write raised in the
-    // cycle after the drop was issued in the cycle of the drop.
+    // The overflow flag is pending from a drop until a write that carries it, and whose awvalid rose
+    // after the cycle of the last drop, is answered OKAY and counted. Exactly the writes raised
+    // while it is pending carry it. A write raised in the cycle after the drop was issued in the
+    // cycle of the drop.
     ap_overflow_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         aw_new && axi_awid == cell_t'(c) |-> axi_wdata[8] == overflow_pending_q);
