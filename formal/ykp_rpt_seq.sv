@@ -264,6 +264,10 @@ module ykp_rpt_seq
       cp_overflow_lost : cover (counted[0] && axi_bresp != 2'b00 && g_cell[0].resp_overflow);
       cp_overflow_after_loss :
       cover (counted[0] && axi_bresp == 2'b00 && g_cell[0].resp_overflow && g_cell[0].flag_lost_q);
+      cp_overflow_stale_answered :
+      cover (counted[0] && axi_bresp == 2'b00 && g_cell[0].resp_overflow && g_cell[0].resp_stale);
+      cp_overflow_after_stale :
+      cover (aw_new && axi_awid == 1'b0 && axi_wdata[8] && g_cell[0].stale_answered_q);
     end
   end
 
@@ -275,17 +279,41 @@ module ykp_rpt_seq
     assign resp_overflow = written_q[c][head_q[c]][SeqW];
     assign expected_number = any_counted_q[c] ? last_number_q[c] + 1'b1 : '0;
 
-    // the overflow flag is pending from a drop until a write that carries it is answered OKAY
+    // The overflow flag is pending from a drop until a write that carries it, and whose awvalid
+    // rose after the cycle of the last drop, is answered OKAY. Writes are marked stale by a drop
+    // in the order in which their addresses are raised, which is the order of their answers.
+    logic drop_now;
     logic overflow_pending_q;
     logic flag_lost_q;
+    logic stale_answered_q;
+    logic [2:0] aw_tail_q;
+    logic [7:0] stale_q;
+    logic resp_stale;
+    assign drop_now   = u_rpt.g_cell[c].u_cell.drop_count != '0;
+    assign resp_stale = stale_q[head_q[c]];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         overflow_pending_q <= 1'b0;
         flag_lost_q <= 1'b0;
+        stale_answered_q <= 1'b0;
+        aw_tail_q <= '0;
+        stale_q <= '0;
       end else begin
-        if (u_rpt.g_cell[c].u_cell.drop_count != '0) overflow_pending_q <= 1'b1;
-        else if (counted[c] && axi_bresp == 2'b00 && resp_overflow) overflow_pending_q <= 1'b0;
+        if (drop_now) overflow_pending_q <= 1'b1;
+        else if (counted[c] && axi_bresp == 2'b00 && resp_overflow && !resp_stale)
+          overflow_pending_q <= 1'b0;
         if (counted[c] && axi_bresp != 2'b00 && resp_overflow) flag_lost_q <= 1'b1;
+        if (drop_now) stale_q <= '1;
+        if (aw_new && axi_awid == cell_t'(c)) begin
+          stale_q[aw_tail_q] <= drop_now;
+          aw_tail_q <= aw_tail_q + 3'd1;
+        end
+        // a flagged write answered OKAY after a later drop, with no drop and no write of the
+        // cell since
+        if (drop_now || (aw_new && axi_awid == cell_t'(c))) stale_answered_q <= 1'b0;
+        else if (counted[c] && axi_bresp == 2'b00 && resp_overflow && resp_stale)
+          stale_answered_q <= 1'b1;
       end
     end
 
