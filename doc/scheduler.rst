@@ -137,7 +137,7 @@ Records from the detector and the host are registered and reach the cell's intak
 Report queues and the ring full test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each cell has a queue of 68 records. A record stays in it until its write is answered, so with four writes outstanding the queue still holds a root with 64 detections and its summary. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet written or lost. With ``used`` = (records kept since reset) − (records lost to error responses) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. ``used`` is held in a register that is updated every cycle from the kept and lost records and the registered ``RRING_RD``, so a write of ``RRING_RD`` reaches the test in the second cycle after its access phase. The ring mask is registered from ``RRING_LOG2`` as well. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and sets the overflow flag of the cell's next kept record.
+Each cell has a queue of 68 records. A record stays in it until its write is answered, so with four writes outstanding the queue still holds a root with 64 detections and its summary. The intake keeps a record when the queue has room and the ring is not full. The ring test counts every record already kept and not yet written or lost. With ``used`` = (records kept since reset) − (records lost to error responses) − ``RRING_RD`` modulo 2^16 and a ring of 2^L records (L = ``RRING_LOG2`` clamped to 12), the first record of a cycle is kept when ``used`` < 2^L and the second when ``used`` + 1 < 2^L. ``used`` is held in a register that is updated every cycle from the kept and lost records and the registered ``RRING_RD``, so a write of ``RRING_RD`` reaches the test in the second cycle after its access phase. The ring mask is registered from ``RRING_LOG2`` as well. A second record is never kept when the first was dropped. A dropped record pulses ``ctl.dropped`` once, at most one cycle late, and makes the cell's overflow flag pending in the cycle of the drop.
 
 The queue is built from three parts, in order:
 
@@ -153,16 +153,16 @@ The queue is built from three parts, in order:
      - registers that take up to two kept records per cycle and pass one per cycle to the memory
    * - queue memory
      - 64
-     - ``ykp_ram_2p`` of 64 words of 219 bits
+     - ``ykp_ram_2p`` of 64 words of 218 bits
    * - output buffer
      - 4
      - registers fed by reads of the memory, which hold each record until its write is answered; the oldest record not yet written is offered to the writer
 
 The queue is full when it holds 68 records, counting records in the stage, in the memory, in the output buffer and read from the memory but not yet arrived. The memory is read whenever it holds a record and the output buffer, with the reads in flight, has room. When the memory holds 64 records and is not read, the output buffer is full, so a queue of 68 never overflows the memory. The host waits while a stage holds two records, so a stage never needs a third. A kept record reaches the head of an empty queue five cycles after it reaches the intake.
 
-A memory word holds only the bits that some record type uses: the type in 2 bits (types 1 to 3), the overflow flag, the sequence number, subframe and tag, bits [47:0] of word 1 and all of words 2 and 3. The cell number is added when the record is written. Word 1 bits [63:48] are written as zero.
+A memory word holds only the bits that some record type uses: the type in 2 bits (types 1 to 3), the sequence number, subframe and tag, bits [47:0] of word 1 and all of words 2 and 3. The cell number and the overflow flag are added when the record is written. Word 1 bits [63:48] are written as zero.
 
-Word 0 of a written record holds the type in [7:0], overflow in [8], cell in [9], sequence in [31:16], subframe in [47:32] and tag in [55:48], with the sequence number and overflow flag fixed at the intake. Words 1 to 3 are ``payload[0]`` to ``payload[2]`` of the record.
+Word 0 of a written record holds the type in [7:0], overflow in [8], cell in [9], sequence in [31:16], subframe in [47:32] and tag in [55:48], with the sequence number fixed at the intake and the overflow flag taken when the write is issued (see Overflow flag). Words 1 to 3 are ``payload[0]`` to ``payload[2]`` of the record.
 
 AXI writes
 ~~~~~~~~~~
@@ -174,10 +174,15 @@ Write responses
 
 Responses of a cell answer its writes in order, so each answers the oldest write without a response. An OKAY response advances ``RRING_WR`` of its cell by one, pulses ``ctl.written`` and frees the record's entry in the output buffer. Any other response leaves ``RRING_WR`` where it is, pulses ``ctl.axi_error``, frees the entry and removes the record from the ring count. The other writes of the cell without a response are then owed as skipped answers: the issue index returns to ``RRING_WR``, the next responses of the cell, one per skipped write, change nothing, and when the last of them has arrived the records are written again from the oldest entry on. Both pulses come one cycle after the response. ``ctl.wr_pending[c]`` is high while cell c has a record in its intake register or queue, a write without its response, a skipped answer still owed or an owed drop pulse, so the host sees a record as pending from the cycle after the detector pushes it. The host holds an abort of the cell until it is low.
 
+Overflow flag
+~~~~~~~~~~~~~
+
+Each cell holds its overflow flag in one register, which a drop sets. A write carries the flag when it is issued while the register is set or in the cycle of a drop, and each output buffer entry keeps one bit that says whether its last write may clear the flag. The bit is set at the issue from the flag that the write carries. A drop resets the bit of every entry except the one issued in the same cycle, so a flagged write that is already outstanding at a drop can no longer clear it. A counted OKAY response to an entry whose bit is set resets the register, unless a drop falls in the same cycle. An entry written again takes a new bit at its new issue.
+
 Checkers and proofs
 -------------------
 
-``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, owed transforms set once and matched by their ``fft_done``, halves owned by a record in CORRELATE (or in CAPTURE until its reclaim event), no pending free of an owned half, the deficit bound, the kept credit of a waiting cell, the waits of an eligible and of a joining cell, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, and the record accounting. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
+``rtl/chk/ykp_sched_chk.sv`` and ``rtl/chk/ykp_rpt_chk.sv`` hold the concurrent assertions for simulation: the handshakes of ``item``, ``cap_evt``, ``fft_done``, ``rec`` and the AXI channels, one end token per occasion and no item after its token or kill, the kill ordering, frees only of halves in CORRELATE, owed transforms set once and matched by their ``fft_done``, halves owned by a record in CORRELATE (or in CAPTURE until its reclaim event), no pending free of an owned half, the deficit bound, the kept credit of a waiting cell, the waits of an eligible and of a joining cell, the return of every root's PDP buffer before its slot, the report queue bound and the bounds of its stage, memory and output buffer, the record accounting and the overflow flag of every write. The proofs in ``formal/`` restate the central ones as single-expression assertions for SymbiYosys.
 
 .. list-table::
    :header-rows: 1
@@ -191,7 +196,7 @@ Checkers and proofs
      - for any sequence of eligible and waiting cells (never both for one cell), item sizes and weights: each cell's credit stays between 0 and the quantum it was last set to or given plus 3, never above 63, a cell that is neither eligible nor waiting in a decision cycle holds no credit afterwards, a waiting cell keeps its credit unless a join or a replenishment changes it, only an eligible cell that can pay is granted, an eligible cell waits at most 120 decision cycles, and a joining cell is granted before the other cell's second grant
    * - ``ykp_rpt_seq.sby``, task ``bmc``
      - bounded, 23 cycles from reset
-     - with a queue memory of two records (a queue of six), a ring of eight records, any AXI timing and error responses, responses of a cell in the order of its writes and each after its last data beat: every record written carries the sequence number of its production order, the response that counts for each record follows the rule of the interface specification (an error response loses its record and the responses of the cell's writes raised up to its cycle are skipped), counted records come in production order without repetition, the overflow flag is set exactly when records are missing before the counted one, every record produced is counted or dropped once the cell is idle, a cell has at most four writes outstanding, ``RRING_WR`` counts the OKAY responses that count, every write goes to the slot after ``RRING_WR`` and the writes before it and none starts while skipped answers are owed, and the queue, its stage and its memory stay within their sizes
+     - with a queue memory of two records (a queue of six), a ring of eight records, any AXI timing and error responses, responses of a cell in the order of its writes and each after its last data beat: every record written carries the sequence number of its production order, the response that counts for each record follows the rule of the interface specification (an error response loses its record and the responses of the cell's writes raised up to its cycle are skipped), counted records come in production order without repetition, every write of a cell carries the overflow flag exactly while the flag is pending by the rule of the interface specification, every record produced is counted or dropped once the cell is idle, a cell has at most four writes outstanding, ``RRING_WR`` counts the OKAY responses that count, every write goes to the slot after ``RRING_WR`` and the writes before it and none starts while skipped answers are owed, and the queue, its stage and its memory stay within their sizes
    * - ``ykp_rpt_seq.sby``, task ``cover``
      - reachability, 32 cycles
-     - a record kept with the overflow flag (its write lies beyond 32 cycles with a ring of eight), a record refused by the ring full test, an error response, an error response with a write raised behind it, a skipped response, the answer to a record written again, three writes outstanding, detector and host records for one cell in one cycle, and a full queue are reachable
+     - a record kept while the overflow flag is pending, a write that carries the flag, such a write lost to an error response and a later counted OKAY response to a write with the flag, a counted OKAY response to a flagged write after a later drop and the next write of the cell carrying the flag, a record refused by the ring full test, an error response, an error response with a write raised behind it, a skipped response, the answer to a record written again, three writes outstanding, detector and host records for one cell in one cycle, and a full queue are reachable
