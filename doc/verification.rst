@@ -88,7 +88,7 @@ Top-level testbench
 
 The testbench ``tb`` (``dv/tb``) holds the block with its ports connected by name, a radio source that plays the lane files at 96 beats per 125 clocks with the streams' skew, an AXI4 memory with seeded random latency and backpressure on all five channels, error responses injected by address and write answers that a test can hold back, an APB4 host that runs the case's script and reads the report rings as software would, a scoreboard and a cycle watchdog. The memory, radio and host reset with ``rst_n``. Concurrent assertions check the AXI handshakes, burst attributes, alignment and quiet outputs in reset. The scoreboard compares every written record of each cell, in order and bit for bit under the model's masks, and checks that sequence numbers are contiguous once drops are counted. The block starts every test from a random two-state value in every register, drawn from the seed.
 
-The interface specification leaves the order of records of different occasions of a cell free. With ``ORDER FREE`` in ``run.txt`` the scoreboard matches each record with the first unseen expected record of its occasion (subframe and tag) and checks its sequence number for contiguity only, so it still finds a record of an occasion after that occasion's summary. Each record is expected at the ring slot of ``RRING_WR``, which only an OKAY response advances, and every slot that software reads between ``RRING_RD`` and ``RRING_WR`` must hold the record written there in the current lap. An injected write error answers one burst, named by address (``WERR``) or by the count of the cell's bursts (``WERRN``, which counts every burst, including those made again). After an error response that counts, the responses of the cell's writes whose address was raised up to that cycle are skipped and their records are expected again from the failed slot, as the interface specification states. The overflow flag is compared with its rule, not with the model, because which record carries it depends on when each write goes out. The flag of a drop is pending from the drop until a record that carries it is answered OKAY and counted, and every write made while it is pending carries it. The scoreboard therefore accepts a gap in the sequence numbers when the record at the gap, or one of the 74 records before it (the report queue and the writes outstanding, with a margin), carries the flag, and accepts the flag on up to three counted records after a counted one that carries it. The first counted record after a lost record that carries the flag must carry it, and a flag that is followed by 74 records without a gap fails. ``WRITES_OUTSTANDING N`` checks that a cell never has more than N record writes without their response, and ``ERROR_BEHIND N`` that every error response that counts has at least N writes of its cell raised behind it. The memory's response latency is drawn from 0 to ``+axi_latency`` cycles, or from ``+axi_latency_min`` on. ``dv/run_case.py`` generates the case, runs the model and the simulator, and fails on a non-zero exit, a missing closing line, a failed check or any error message.
+The interface specification leaves the order of records of different occasions of a cell free. With ``ORDER FREE`` in ``run.txt`` the scoreboard matches each record with the first unseen expected record of its occasion (subframe and tag) and checks its sequence number for contiguity only, so it still finds a record of an occasion after that occasion's summary. Each record is expected at the ring slot of ``RRING_WR``, which only an OKAY response advances, and every slot that software reads between ``RRING_RD`` and ``RRING_WR`` must hold the record written there in the current lap. An injected write error answers one burst, named by address (``WERR``) or by the count of the cell's bursts (``WERRN``, which counts every burst, including those made again). After an error response that counts, the responses of the cell's writes whose address was raised up to that cycle are skipped and their records are expected again from the failed slot, as the interface specification states. The overflow flag is compared with its rule, not with the model, because which record carries it depends on when each write goes out. The flag of a drop is pending from the drop until a record that carries it, and whose write was issued in or after the cycle of the last drop, is answered OKAY and counted, and every write made while it is pending carries it. The scoreboard therefore accepts a gap in the sequence numbers when the record at the gap, or one of the 74 records before it (the report queue and the writes outstanding, with a margin), carries the flag, and accepts the flag on up to three counted records after a counted one that carries it. The first counted record after a lost record that carries the flag must carry it, and a flag that is followed by 74 records without a gap fails. ``WRITES_OUTSTANDING N`` checks that a cell never has more than N record writes without their response, and ``ERROR_BEHIND N`` that every error response that counts has at least N writes of its cell raised behind it. The memory's response latency is drawn from 0 to ``+axi_latency`` cycles, or from ``+axi_latency_min`` on. ``dv/run_case.py`` generates the case, runs the model and the simulator, and fails on a non-zero exit, a missing closing line, a failed check or any error message.
 
 .. list-table::
    :header-rows: 1
@@ -147,7 +147,7 @@ The interface specification leaves the order of records of different occasions o
    * - ``rpt_error_window``
      - two occasions of eight detections each at a fixed memory latency of 1,000 cycles, an error response on the second of four writes outstanding, on a ring of 16 that software drains: the record lost, the two writes behind it skipped and made again from its slot, every slot below ``RRING_WR`` holding its record of the current lap, sequence numbers contiguous once the lost record is counted, ``RRING_WR`` 17, ``CNT_RPT_ERROR`` 1, ``STATUS`` 9 and ``IRQ_STATUS`` 9
    * - ``rpt_overflow_error``, ``rpt_overflow_rewrite``
-     - a ring of two that software does not read takes records 0 and 1 and drops 2 to 4; software reads both, record 5 is written with the overflow flag and answered SLVERR, and records 6 to 8 follow one at a time, each read by software: record 6 carries the flag and 7 and 8 do not, ``CNT_DROPPED`` 3, ``CNT_RPT_ERROR`` 1, ``RRING_WR`` 5, ``STATUS`` 9, ``IRQ_STATUS`` 0x1B, every record word against the interface specification and every write's flag against the rule (pending until the first counted OKAY of a flagged record). In the second test a ring of four drops records 4 and 5, records 6 to 8 are written with their answers held, record 6 is answered SLVERR with two writes behind it and the rewrite of 7 DECERR with the rewrite of 8 behind it: the counted rewrite of 8 carries the flag and record 9 does not, with ``CNT_DROPPED`` 2, ``CNT_RPT_ERROR`` 2 and ``RRING_WR`` 6
+     - a ring of two that software does not read takes records 0 and 1 and drops 2 to 4; software reads both, record 5 is written with the overflow flag and answered SLVERR, and records 6 to 8 follow one at a time, each read by software: record 6 carries the flag and 7 and 8 do not, ``CNT_DROPPED`` 3, ``CNT_RPT_ERROR`` 1, ``RRING_WR`` 5, ``STATUS`` 9, ``IRQ_STATUS`` 0x1B, every record word against the interface specification and every write's flag against the rule (pending until the first counted OKAY of a flagged record issued in or after the cycle of the last drop). In the second test a ring of four drops records 4 and 5, records 6 to 8 are written with their answers held, record 6 is answered SLVERR with two writes behind it and the rewrite of 7 DECERR with the rewrite of 8 behind it: the counted rewrite of 8 carries the flag and record 9 does not, with ``CNT_DROPPED`` 2, ``CNT_RPT_ERROR`` 2 and ``RRING_WR`` 6
    * - ``rpt_latency_64``
      - one root with a UE on each of its 64 shifts at a fixed memory latency of 1,000 cycles: all 64 detections and the summary written, none dropped, each within 80,000 cycles of the occasion's last sample, at most four writes outstanding
    * - ``abort_queued``

@@ -1041,25 +1041,58 @@ module ykp_tb_errors;
                           expected[0][31:16]), rec[0][8], expected[0][8]);
   endtask
 
-  // Every write of the records from first_seq on, made while the flag of the earlier drops is
-  // pending, must carry it. The flag stays pending until the first OKAY that counts for a record
-  // that carries it, so a write raised at or before that answer carries it and a later one not.
+  // cycles between which each drop of a cell is known to fall, in the order of the drops
+  longint unsigned drop_after[NumCells][$];
+  longint unsigned drop_by[NumCells][$];
+
+  function automatic void clear_drops();
+    for (int c = 0; c < NumCells; c++) begin
+      drop_after[c].delete();
+      drop_by[c].delete();
+    end
+  endfunction
+
+  function automatic void note_drop(int cell_id, longint unsigned after, longint unsigned by);
+    drop_after[cell_id].push_back(after);
+    drop_by[cell_id].push_back(by);
+  endfunction
+
+  // Whether the flag is pending at the end of cycle t, so that a write raised at t + 1 carries it.
+  // It is pending from the last drop at or before t until a counted OKAY, at or before t, of a
+  // flagged write issued in or after the cycle of that drop (raised one cycle later). A drop is
+  // known only to fall in its window, and a window that leaves the answer open fails.
+  function automatic bit flag_pending(int cell_id, longint unsigned t, string what);
+    int last = -1;
+    foreach (drop_by[cell_id][k]) begin
+      if (drop_by[cell_id][k] <= t) last = k;
+      else if (drop_after[cell_id][k] <= t)
+        check_fail($sformatf("cell %0d %s: drop between cycles %0d and %0d, undecided at cycle %0d",
+                             cell_id, what, drop_after[cell_id][k], drop_by[cell_id][k], t));
+    end
+    if (last < 0) return 0;
+    foreach (tb.u_mon.answers[cell_id][k]) begin
+      if (!tb.u_mon.answers[cell_id][k].counted || tb.u_mon.answers[cell_id][k].resp != 2'b00 ||
+          !tb.u_mon.answers[cell_id][k].rec[0][8] || tb.u_mon.answers[cell_id][k].answered > t)
+        continue;
+      if (tb.u_mon.answers[cell_id][k].raised > drop_by[cell_id][last]) return 0;
+      if (tb.u_mon.answers[cell_id][k].raised > drop_after[cell_id][last])
+        check_fail($sformatf("cell %0d %s: write of seq %0d raised at cycle %0d within the drop window %0d to %0d",
+                             cell_id, what, tb.u_mon.answers[cell_id][k].rec[0][31:16],
+                             tb.u_mon.answers[cell_id][k].raised, drop_after[cell_id][last],
+                             drop_by[cell_id][last]));
+    end
+    return 1;
+  endfunction
+
+  // Every write of the records from first_seq on must carry the flag exactly while it is pending,
+  // and a record from first_seq on must have cleared it by the end.
   function automatic void check_flag_writes(int cell_id, int unsigned first_seq);
-    longint unsigned cleared = 0;
     bit found = 0;
     foreach (tb.u_mon.answers[cell_id][k]) begin
       if (tb.u_mon.answers[cell_id][k].rec[0][31:16] < first_seq) continue;
-      if (!found && tb.u_mon.answers[cell_id][k].counted &&
-          tb.u_mon.answers[cell_id][k].resp == 2'b00 && tb.u_mon.answers[cell_id][k].rec[0][8])
-      begin
-        found   = 1;
-        cleared = tb.u_mon.answers[cell_id][k].answered;
-      end
-    end
-    check_true($sformatf("cell %0d: a record from seq %0d on carried the overflow flag and was counted",
-                         cell_id, first_seq), found);
-    foreach (tb.u_mon.answers[cell_id][k]) begin
-      if (tb.u_mon.answers[cell_id][k].rec[0][31:16] < first_seq) continue;
+      if (tb.u_mon.answers[cell_id][k].counted && tb.u_mon.answers[cell_id][k].resp == 2'b00 &&
+          tb.u_mon.answers[cell_id][k].rec[0][8])
+        found = 1;
       $display("cell %0d write of seq %0d at 0x%0h raised at %0d, answered at %0d with %0d%s, flag %0d",
                cell_id, tb.u_mon.answers[cell_id][k].rec[0][31:16],
                tb.u_mon.answers[cell_id][k].address, tb.u_mon.answers[cell_id][k].raised,
@@ -1070,8 +1103,15 @@ module ykp_tb_errors;
                             cell_id, tb.u_mon.answers[cell_id][k].rec[0][31:16],
                             tb.u_mon.answers[cell_id][k].raised),
                   tb.u_mon.answers[cell_id][k].rec[0][8],
-                  !found || tb.u_mon.answers[cell_id][k].raised <= cleared);
+                  flag_pending(cell_id, tb.u_mon.answers[cell_id][k].raised - 1, "flag of a write"));
     end
+    foreach (drop_by[cell_id][k])
+      $display("cell %0d drop between cycles %0d and %0d", cell_id, drop_after[cell_id][k],
+               drop_by[cell_id][k]);
+    check_true($sformatf("cell %0d: a record from seq %0d on carried the overflow flag and was counted",
+                         cell_id, first_seq), found);
+    check_true($sformatf("cell %0d: the overflow flag of the last drop cleared by the end", cell_id),
+               !flag_pending(cell_id, tb.cycle, "flag at the end"));
   endfunction
 
   task automatic wait_value(int cell_id, logic [11:0] offset, logic [31:0] value, string what);
@@ -1099,6 +1139,7 @@ module ykp_tb_errors;
     logic [39:0] ring_base = 40'h00_0780_0000 + 40'(cell_id) * 40'h10_0000;
     logic [63:0] word0[16];
     logic [63:0] word1[16];
+    longint unsigned drop_start;
 
     irq_check_on = 1;
     tb.build_register_map();
@@ -1106,6 +1147,7 @@ module ykp_tb_errors;
     // at least 20 cycles from write data to answer, so that the answers can be held in time
     tb.u_mem.configure(tb.seed, 70, 80, 40, 20);
     scoreboard.writes_allowed = 4;
+    clear_drops();
     program_rings(cell_id, 40'h00_0700_0000 + 40'(cell_id) * 40'h10_0000, 4, ring_base, ring_log2);
     tb.reg_write(CellBase[cell_id] + RegIrqEnable, 32'hFF);
     for (int i = 0; i <= last; i++) begin
@@ -1115,9 +1157,11 @@ module ykp_tb_errors;
 
     // a ring that software does not read: the records past its size are dropped
     tb.reg_write(CellBase[cell_id] + RegCtrl, 1);
+    drop_start = tb.cycle;
     tb.reg_write(CellBase[cell_id] + RegDringProd, first);
     wait_value(cell_id, RegDringCons, first, "all descriptors of the full ring consumed");
     wait_value(cell_id, RegCntDropped, dropped, "records dropped");
+    note_drop(cell_id, drop_start, tb.cycle);
     wait_value(cell_id, RegRringWr, kept, "the ring filled");
     tb.wait_cycles(200);
     reg_check(CellBase[cell_id] + RegStatus, 32'h1, $sformatf("cell %0d STATUS with the ring full",

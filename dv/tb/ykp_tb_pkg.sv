@@ -344,10 +344,12 @@ package ykp_tb_pkg;
       return ((observed ^ expected) & mask) == '0;
     endfunction
 
-    // The overflow flag of a drop is pending from the drop until a record that carries it is
-    // answered OKAY and counted, and every record written while it is pending carries it. A flag
-    // may therefore sit on a queued record ahead of the gap, or on a few records in a row, and a
-    // lost record hands it on to the next counted one.
+    // The overflow flag of a drop is pending from the drop until a record that carries it, and
+    // whose write was issued in or after the cycle of the last drop, is answered OKAY and counted.
+    // Every record written while it is pending carries it. A flag may therefore sit on a queued
+    // record ahead of the gap, or on a few records in a row, and a lost record hands it on to the
+    // next counted one. The cycles of the drops are not seen here, so the directed overflow tests
+    // check the flag of each write against them.
     function void check_flag(int cell_id, int unsigned seq, int unsigned gap, bit overflow,
                              bit lost);
       bit fine = 1;
@@ -376,8 +378,8 @@ package ykp_tb_pkg;
       if (fine) check_pass();
       else check_fail($sformatf("cell %0d seq %0d: %s", cell_id, seq, why));
 
-      // A counted record with the flag clears it, and the writes raised behind it before its
-      // answer (at most three) may repeat it.
+      // A counted record with the flag clears it, unless a drop fell while its write was out. The
+      // writes raised behind it before its answer (at most three) may repeat it.
       if (overflow && lost) begin
         flag_owed[cell_id] = 1;
       end else if (overflow) begin
