@@ -148,6 +148,8 @@ The interface specification leaves the order of records of different occasions o
      - two occasions of eight detections each at a fixed memory latency of 1,000 cycles, an error response on the second of four writes outstanding, on a ring of 16 that software drains: the record lost, the two writes behind it skipped and made again from its slot, every slot below ``RRING_WR`` holding its record of the current lap, sequence numbers contiguous once the lost record is counted, ``RRING_WR`` 17, ``CNT_RPT_ERROR`` 1, ``STATUS`` 9 and ``IRQ_STATUS`` 9
    * - ``rpt_overflow_error``, ``rpt_overflow_rewrite``
      - a ring of two that software does not read takes records 0 and 1 and drops 2 to 4; software reads both, record 5 is written with the overflow flag and answered SLVERR, and records 6 to 8 follow one at a time, each read by software: record 6 carries the flag and 7 and 8 do not, ``CNT_DROPPED`` 3, ``CNT_RPT_ERROR`` 1, ``RRING_WR`` 5, ``STATUS`` 9, ``IRQ_STATUS`` 0x1B, every record word against the interface specification and every write's flag against the rule (pending until the first counted OKAY of a flagged record issued in or after the cycle of the last drop). In the second test a ring of four drops records 4 and 5, records 6 to 8 are written with their answers held, record 6 is answered SLVERR with two writes behind it and the rewrite of 7 DECERR with the rewrite of 8 behind it: the counted rewrite of 8 carries the flag and record 9 does not, with ``CNT_DROPPED`` 2, ``CNT_RPT_ERROR`` 2 and ``RRING_WR`` 6
+   * - ``rpt_overflow_inflight``
+     - a ring of two that software does not read takes records 0 and 1 and drops 2; software frees one slot, record 3 is written with the overflow flag and its answer held back while record 4 finds the ring full and is dropped, and record 3 is then answered OKAY: record 5 carries the flag and record 6 does not, ``CNT_DROPPED`` 2, ``CNT_RPT_ERROR`` 0, ``RRING_WR`` 5, ``STATUS`` 1, ``IRQ_STATUS`` 0x12 while record 3 is held and 0x13 after, every record word against the interface specification and every write's flag against the rule, with each drop placed between the cycles that bound it
    * - ``rpt_latency_64``
      - one root with a UE on each of its 64 shifts at a fixed memory latency of 1,000 cycles: all 64 detections and the summary written, none dropped, each within 80,000 cycles of the occasion's last sample, at most four writes outstanding
    * - ``abort_queued``

@@ -21,7 +21,8 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-DIRECTED = ("regs", "desc_err", "axi_err", "abort", "irq", "rpt_overflow_error", "rpt_overflow_rewrite")
+DIRECTED = ("regs", "desc_err", "axi_err", "abort", "irq", "rpt_overflow_error", "rpt_overflow_rewrite",
+            "rpt_overflow_inflight")
 # tests of rings, errors and resets that play a case with checks of their own
 CASE_TESTS = {"ring_full": "err_ring", "queue_full": "err_queue", "err_desc": "err_desc", "err_axi": "err_axi",
               "err_lanes": "err_streams", "err_stall": "err_streams", "err_sparse": "err_sparse",

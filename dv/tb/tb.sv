@@ -1591,6 +1591,7 @@ module tb;
       "abort_sweep": u_errors.test_abort_sweep();
       "rpt_overflow_error": u_errors.test_overflow_lost(0);
       "rpt_overflow_rewrite": u_errors.test_overflow_lost(1);
+      "rpt_overflow_inflight": u_errors.test_overflow_inflight();
       "err_desc", "err_axi", "err_lanes", "err_stall", "err_sparse", "err_overlap":
       u_errors.test_case_checked(test_name);
       "overrun": u_overrun.test_overrun();

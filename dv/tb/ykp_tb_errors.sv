@@ -1257,6 +1257,112 @@ module ykp_tb_errors;
     $display("%0d irq reads checked against IRQ_STATUS and IRQ_ENABLE", irq_reads_checked);
   endtask
 
+  // A record with the overflow flag is still in flight when the next drop falls, so its OKAY must
+  // leave the flag of that drop pending. A ring of two that software does not read takes records 0
+  // and 1 and drops 2. Software frees one slot, record 3 is written with the flag and its answer
+  // held back, record 4 finds the ring full, and record 3 is then answered. Software reads both,
+  // record 5 must carry the flag and record 6 must not.
+  task automatic test_overflow_inflight();
+    int cell_id = 0;
+    int other = 1;
+    int unsigned ring_log2 = 1;
+    int unsigned kept = 1 << ring_log2;
+    int unsigned held = kept + 1;
+    int unsigned last = held + 3;
+    logic [39:0] ring_base = 40'h00_0780_0000;
+    logic [63:0] word0[8];
+    logic [63:0] word1[8];
+    longint unsigned drop_start;
+
+    irq_check_on = 1;
+    tb.build_register_map();
+    tb.apply_reset(2 + rng.below(6));
+    // at least 20 cycles from write data to answer, so that the answer can be held in time
+    tb.u_mem.configure(tb.seed, 70, 80, 40, 20);
+    scoreboard.writes_allowed = 4;
+    clear_drops();
+    program_rings(cell_id, 40'h00_0700_0000, 4, ring_base, ring_log2);
+    tb.reg_write(CellBase[cell_id] + RegIrqEnable, 32'hFF);
+    for (int i = 0; i <= last; i++) begin
+      put_invalid_desc(cell_id, i, 8'hE0 + 8'(i), word0[i], word1[i]);
+      expect_error_record(cell_id, i, i, word0[i], word1[i], 1);
+    end
+
+    // records 0 and 1 fill the ring, record 2 is dropped
+    tb.reg_write(CellBase[cell_id] + RegCtrl, 1);
+    drop_start = tb.cycle;
+    tb.reg_write(CellBase[cell_id] + RegDringProd, kept + 1);
+    wait_value(cell_id, RegDringCons, kept + 1, "descriptors up to the first drop consumed");
+    wait_value(cell_id, RegCntDropped, 1, "record 2 dropped");
+    note_drop(cell_id, drop_start, tb.cycle);
+    wait_value(cell_id, RegRringWr, kept, "the ring filled");
+    tb.wait_cycles(200);
+    reg_check(CellBase[cell_id] + RegStatus, 32'h1, "cell 0 STATUS with the ring full");
+    reg_check(CellBase[cell_id] + RegIrqStatus, 32'h13, "cell 0 IRQ_STATUS with the ring full");
+    for (int i = 0; i < kept; i++)
+      check_slot(cell_id, ring_base, ring_log2, i, error_record(cell_id, i, i, word0[i], word1[i], 0));
+
+    // software frees one slot
+    tb.reg_write(CellBase[cell_id] + RegIrqStatus, 32'hFF);
+    tb.reg_write(CellBase[cell_id] + RegRringRd, 1);
+
+    // record 3 written with its answer held back
+    tb.u_mem.hold_write_responses(cell_id, 1);
+    tb.reg_write(CellBase[cell_id] + RegDringProd, held + 1);
+    tb.u_watchdog.arm(20000, "record 3 written");
+    while (tb.u_mon.outstanding[cell_id] < 1 && !tb.u_watchdog.fired) @(posedge tb.clk);
+    tb.u_watchdog.disarm();
+    wait_value(cell_id, RegDringCons, held + 1, "descriptor of record 3 consumed");
+
+    // record 4 finds the ring full while record 3 is in flight
+    drop_start = tb.cycle;
+    tb.reg_write(CellBase[cell_id] + RegDringProd, held + 2);
+    wait_value(cell_id, RegCntDropped, 2, "record 4 dropped");
+    note_drop(cell_id, drop_start, tb.cycle);
+    wait_value(cell_id, RegDringCons, held + 2, "descriptor of record 4 consumed");
+    tb.wait_cycles(50);
+    check_equal("cell 0 writes outstanding at the second drop", tb.u_mon.outstanding[cell_id], 1);
+    check_equal("cell 0 writes answered at the second drop", tb.u_mon.answers[cell_id].size(),
+                kept);
+    reg_check(CellBase[cell_id] + RegRringWr, kept, "cell 0 RRING_WR with record 3 in flight");
+    reg_check(CellBase[cell_id] + RegStatus, 32'h1, "cell 0 STATUS with record 3 in flight");
+    reg_check(CellBase[cell_id] + RegIrqStatus, 32'h12, "cell 0 IRQ_STATUS with record 3 in flight");
+
+    // record 3 answered OKAY and counted
+    tb.u_mem.hold_write_responses(cell_id, 0);
+    wait_value(cell_id, RegRringWr, kept + 1, "record 3 counted");
+    check_slot(cell_id, ring_base, ring_log2, kept, error_record(
+               cell_id, held, held, word0[held], word1[held], 1));
+    reg_check(CellBase[cell_id] + RegIrqStatus, 32'h13, "cell 0 IRQ_STATUS after record 3");
+    tb.drain_ring(cell_id);
+
+    // record 5 follows the drop of record 4, record 6 the counted record 5
+    for (int i = held + 2; i <= last; i++) begin
+      tb.reg_write(CellBase[cell_id] + RegDringProd, i + 1);
+      wait_value(cell_id, RegRringWr, i - 1, $sformatf("record %0d written", i));
+      check_slot(cell_id, ring_base, ring_log2, i - 2, error_record(
+                 cell_id, i, i, word0[i], word1[i], i == held + 2));
+      tb.drain_ring(cell_id);
+    end
+
+    tb.wait_cycles(200);
+    check_flag_writes(cell_id, held);
+    reg_check(CellBase[cell_id] + RegCntDropped, 2, "cell 0 CNT_DROPPED");
+    reg_check(CellBase[cell_id] + RegCntRptError, 0, "cell 0 CNT_RPT_ERROR");
+    reg_check(CellBase[cell_id] + RegCntDescError, last + 1, "cell 0 CNT_DESC_ERROR");
+    reg_check(CellBase[cell_id] + RegDringCons, last + 1, "cell 0 DRING_CONS");
+    reg_check(CellBase[cell_id] + RegRringWr, last - 1, "cell 0 RRING_WR");
+    reg_check(CellBase[cell_id] + RegRringRd, last - 1, "cell 0 RRING_RD after the reads");
+    reg_check(CellBase[cell_id] + RegStatus, 32'h1, "cell 0 STATUS, enabled with no slot in use");
+    reg_check(CellBase[cell_id] + RegIrqStatus, 32'h13, "cell 0 IRQ_STATUS");
+    check_equal("irq[0]", tb.irq[cell_id], 1);
+    reg_check(CellBase[other] + RegIrqStatus, 0, "cell 1 IRQ_STATUS");
+    reg_check(CellBase[other] + RegRringWr, 0, "cell 1 RRING_WR");
+    check_equal("cell 0 write errors seen", scoreboard.write_errors[cell_id], 0);
+    scoreboard.final_check();
+    $display("%0d irq reads checked against IRQ_STATUS and IRQ_ENABLE", irq_reads_checked);
+  endtask
+
   // interrupt events, enables and W1C
   task automatic test_irq();
     logic [63:0] word0;
