@@ -417,7 +417,7 @@ For four writes A, B, C and D of a cell outstanding at the slots k to k + 3, the
 
 The responses of the writes behind the first error response do not count, whatever they are. Each write made again is answered and counted like a first write, and ``RRING_WR`` advances with its OKAY response. Responses of the other cell may fall anywhere between these and have no effect on them.
 
-Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. A record that finds the ring full or the cell's report queue full is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the cell's overflow flag becomes pending. Every record written or written again while the flag is pending carries it. The flag stays pending until a record that carries it, and whose write was issued in or after the cycle of the last drop, is answered OKAY and counted, so neither a record lost to a write error nor a write already outstanding at a later drop takes the flag with it. A write issued in the cycle of the drop, whose ``awvalid`` rises in the next cycle, carries the flag, and so does a write whose ``awvalid`` rises in the cycle of that OKAY response. A record already in the report queue at the drop can therefore carry the flag. So the sequence numbers that software reads are contiguous once the dropped records and the records lost to write errors are added. The report writer never stalls the detector or the other cell.
+Every record produced for a cell takes the cell's next 16-bit sequence number, which starts at 0 after reset and is never reset by an abort. A record that finds the ring full or the cell's report queue full is dropped: ``CNT_DROPPED`` counts it, ``IRQ_STATUS`` bit 4 is set and the cell's overflow flag becomes pending. Every record written or written again while the flag is pending carries it. The flag stays pending until a record that carries it, and whose write was issued in or after the cycle of the last drop, is answered OKAY and counted, so neither a record lost to a write error nor a write already outstanding at a later drop takes the flag with it. An abort leaves the flag as it is. A write issued in the cycle of the drop, whose ``awvalid`` rises in the next cycle, carries the flag, and so does a write whose ``awvalid`` rises in the cycle of that OKAY response. A record already in the report queue at the drop can therefore carry the flag. So the sequence numbers that software reads are contiguous once the dropped records and the records lost to write errors are added. The report writer never stalls the detector or the other cell.
 
 A record is four little-endian 64-bit words. Word 0 is common:
 
