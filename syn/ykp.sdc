@@ -39,10 +39,12 @@ set sdc_unit [dict exists $joint_members $sdc_design]
 
 if {$sdc_unit} {
   # link hold
-  # The receiver takes a link input as changing at the clock edge and the sender must hold its
-  # link outputs until then, so the two unit layouts together cover hold across the link.
-  set_input_delay -clock clk -min 0.0 [get_ports -filter {direction == input} *.*]
-  set_output_delay -clock clk -min 0.0 [get_ports -filter {direction == output} *.*]
+  # The sender holds its link outputs until 1.0 ns after the edge at its clock port, which its own
+  # clock tree mostly gives, and the receiver takes a link input as changing no earlier. Hold
+  # across the link is then covered by the two unit layouts, and the receiver does not pad a
+  # link input by the whole insertion delay of its tree.
+  set_input_delay -clock clk -min 1.0 [get_ports -filter {direction == input} *.*]
+  set_output_delay -clock clk -min -1.0 [get_ports -filter {direction == output} *.*]
 
   # link setup
   # A member that leaves a register, or enters registers only, keeps 5.0 ns at both ends, which
