@@ -99,7 +99,7 @@ module ykp_sched_chk
   always_ff @(posedge clk) run_q <= rst_n;
 
   ap_cap_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) run_q && !cap_ready |-> cap_held && ev_fft);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && run_q && !cap_ready |-> cap_held && ev_fft);
 
   // item handshake
   ap_item_hold :
