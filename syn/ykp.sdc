@@ -60,7 +60,8 @@ if {$sdc_unit} {
 
 # reset
 # rst_n leaves the SoC's reset synchronizer at 2.0 ns. A unit sees it after the block's reset tree,
-# budgeted at 1.5 ns more, because rst_n also gates handshakes that cross to other units.
+# budgeted at 1.5 ns more, because rst_n also gates handshakes that cross to other units. For the
+# same reason it changes no earlier at a unit than a link input does.
 set_input_delay -clock clk -max [expr {$sdc_unit ? 3.5 : 2.0}] [get_ports rst_n]
-set_input_delay -clock clk -min 0.5 [get_ports rst_n]
+set_input_delay -clock clk -min [expr {$sdc_unit ? 1.0 : 0.5}] [get_ports rst_n]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [get_ports rst_n]
