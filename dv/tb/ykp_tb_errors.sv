@@ -1120,6 +1120,18 @@ module ykp_tb_errors;
     check_true($sformatf("cell %0d %s within 20,000 cycles", cell_id, what), reached);
   endtask
 
+  // a small report ring on one cell, with write answers slow enough to be held back
+  task automatic overflow_setup(int cell_id, logic [39:0] ring_base, int unsigned ring_log2);
+    irq_check_on = 1;
+    tb.build_register_map();
+    tb.apply_reset(2 + rng.below(6));
+    tb.u_mem.configure(tb.seed, 70, 80, 40, 20);
+    scoreboard.writes_allowed = 4;
+    clear_drops();
+    program_rings(cell_id, 40'h00_0700_0000 + 40'(cell_id) * 40'h10_0000, 4, ring_base, ring_log2);
+    tb.reg_write(CellBase[cell_id] + RegIrqEnable, 32'hFF);
+  endtask
+
   // A record that carries the overflow flag is lost to an error response. The flag must stay
   // pending and reach the first record counted after it. With rewrite clear, a ring of two takes
   // records 0 and 1 and drops 2 to 4; software then reads both, record 5 is answered SLVERR and
@@ -1141,15 +1153,7 @@ module ykp_tb_errors;
     logic [63:0] word1[16];
     longint unsigned drop_start;
 
-    irq_check_on = 1;
-    tb.build_register_map();
-    tb.apply_reset(2 + rng.below(6));
-    // at least 20 cycles from write data to answer, so that the answers can be held in time
-    tb.u_mem.configure(tb.seed, 70, 80, 40, 20);
-    scoreboard.writes_allowed = 4;
-    clear_drops();
-    program_rings(cell_id, 40'h00_0700_0000 + 40'(cell_id) * 40'h10_0000, 4, ring_base, ring_log2);
-    tb.reg_write(CellBase[cell_id] + RegIrqEnable, 32'hFF);
+    overflow_setup(cell_id, ring_base, ring_log2);
     for (int i = 0; i <= last; i++) begin
       put_invalid_desc(cell_id, i, 8'hD0 + 8'(i), word0[i], word1[i]);
       expect_error_record(cell_id, i, i, word0[i], word1[i], 1);
@@ -1274,15 +1278,7 @@ module ykp_tb_errors;
     logic [63:0] word1[8];
     longint unsigned drop_start;
 
-    irq_check_on = 1;
-    tb.build_register_map();
-    tb.apply_reset(2 + rng.below(6));
-    // at least 20 cycles from write data to answer, so that the answer can be held in time
-    tb.u_mem.configure(tb.seed, 70, 80, 40, 20);
-    scoreboard.writes_allowed = 4;
-    clear_drops();
-    program_rings(cell_id, 40'h00_0700_0000, 4, ring_base, ring_log2);
-    tb.reg_write(CellBase[cell_id] + RegIrqEnable, 32'hFF);
+    overflow_setup(cell_id, ring_base, ring_log2);
     for (int i = 0; i <= last; i++) begin
       put_invalid_desc(cell_id, i, 8'hE0 + 8'(i), word0[i], word1[i]);
       expect_error_record(cell_id, i, i, word0[i], word1[i], 1);
