@@ -293,6 +293,8 @@ Results
      - every record equal to the fixed-point model under its mask, none missing or extra
    * - ``make accuracy``, seed 1, 2,729 occasions in 40 batches on the block, with the window guard
      - records equal to the fixed-point model in all 40 batches; 0 false alarms in 20,037 noise-only windows; detected set equal to the floating-point model on 1,988 of 2,000 occasions (99.40 %); power off by more than 0.2 dB on 8 of 4,708 detections, at most 0.33 dB (target missed); timing advance within 0.07 samples; 377 s on 8 cores
+   * - ``make accuracy``, seed 1, 2,729 occasions in 40 batches on the block, with no detection for a root without a noise estimate or for a zero peak
+     - records equal to the fixed-point model in all 40 batches; 0 false alarms in 20,037 noise-only windows; detected set equal to the floating-point model on 1,997 of 2,000 occasions (99.85 %); power within 0.129 dB over 4,861 detections; timing advance within one sample except the one detection listed in the known issues (64.85 samples); 1,717 s with 3 jobs on 8 shared cores
    * - ``make coverage``, seed 1, the tests of the Makefile's lists under Verilator, run by the CI script on a clean clone
      - lines 4,949 of 4,994 (99.10 %), branches 3,360 of 3,412 (98.48 %), no exclusions; 25 of 25 cover points hit; 253 s on 8 cores
    * - ``perf_abort``, ``perf_abort_queued`` and ``perf_abort_running``, seed 1
@@ -303,7 +305,7 @@ Results
      - the error response on the second record of cell 0 with two writes raised behind it, both skipped and written again; ``RRING_WR`` 17, ``CNT_RPT_ERROR`` 1, ``STATUS`` 9, ``IRQ_STATUS`` 9, all 18 records against the model
    * - ``make gate-level``, seed 1, on the netlist of ``make synth``
      - ``short_one_root`` compiled in two states: records equal to the fixed-point model in 1,572 s with the build, on 8 cores shared with other work (the netlist of an earlier revision of the detector took 331 s under light load); reset from unknown state: every handshake and interrupt output known
-   * - ``make formal``, harnesses run in batches of at most two on 8 shared cores
-     - ``ykp_sched_deficit`` proved (PDR, 26 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 23 (1,091 s), task ``cover`` reached all 9 cover statements within depth 32 (275 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` task ``prove`` proved (PDR, 568 s), 6 of 6 cover statements within depth 40 (335 s), task ``queue`` proved (PDR, 67 s), 6 of 6 cover statements within depth 30 (8 s); ``ykp_fft_feed_shift`` proved (PDR, 15 s), 1 of 1 cover statement within depth 40. The ``ykp_rpt_seq``, ``ykp_host_abort`` and ``ykp_fft_feed_shift`` figures are from their own runs on a machine loaded by other work; ``ykp_sched_deficit`` and ``ykp_smem_halves`` were not rerun
+   * - ``make formal``, harnesses run in batches of at most two on 8 cores shared with ``make coverage``, by the CI script on a clean clone
+     - ``ykp_sched_deficit`` proved with the waiting state (PDR, 163 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 23 with the overflow flag of every write (491 s), task ``cover`` reached all 14 cover statements within depth 32 (670 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` task ``prove`` proved (PDR, 158 s), 6 of 6 cover statements within depth 40 (232 s), task ``queue`` proved (PDR, 245 s), 6 of 6 cover statements within depth 30 (246 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40; 672 s in all with the uplink harnesses
    * - ``dv/formal.py formal/ykp_ul_sched_deficit.sby``, the uplink harness of ``make formal`` run alone on 8 shared cores
      - ``ykp_ul_sched_deficit`` proved (PDR, unbounded, 39 s)
