@@ -39,12 +39,11 @@ set sdc_unit [dict exists $joint_members $sdc_design]
 
 if {$sdc_unit} {
   # link hold
-  # The sender holds its link outputs until 1.0 ns after the edge at its clock port, which its own
-  # clock tree mostly gives, and the receiver takes a link input as changing no earlier. Hold
-  # across the link is then covered by the two unit layouts, and the receiver does not pad a
-  # link input by the whole insertion delay of its tree.
-  set_input_delay -clock clk -min 1.0 [get_ports -filter {direction == input} *.*]
-  set_output_delay -clock clk -min -1.0 [get_ports -filter {direction == output} *.*]
+  # The sender holds its link outputs until 0.5 ns after the edge at its clock port, and the
+  # receiver takes a link input as changing no earlier, so the two unit layouts together cover
+  # hold across the link.
+  set_input_delay -clock clk -min 0.5 [get_ports -filter {direction == input} *.*]
+  set_output_delay -clock clk -min -0.5 [get_ports -filter {direction == output} *.*]
 
   # link setup
   # A member that leaves a register, or enters registers only, keeps 5.0 ns at both ends, which
@@ -60,8 +59,7 @@ if {$sdc_unit} {
 
 # reset
 # rst_n leaves the SoC's reset synchronizer at 2.0 ns. A unit sees it after the block's reset tree,
-# budgeted at 1.5 ns more, because rst_n also gates handshakes that cross to other units. For the
-# same reason it changes no earlier at a unit than a link input does.
+# budgeted at 1.5 ns more, because rst_n also gates handshakes that cross to other units.
 set_input_delay -clock clk -max [expr {$sdc_unit ? 3.5 : 2.0}] [get_ports rst_n]
-set_input_delay -clock clk -min [expr {$sdc_unit ? 1.0 : 0.5}] [get_ports rst_n]
+set_input_delay -clock clk -min 0.5 [get_ports rst_n]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [get_ports rst_n]
