@@ -306,7 +306,7 @@ Results
    * - ``make gate-level``, seed 1, on the netlist of ``make synth``
      - ``short_one_root`` compiled in two states: records equal to the fixed-point model in 1,572 s with the build, on 8 cores shared with other work (the netlist of an earlier revision of the detector took 331 s under light load); reset from unknown state: every handshake and interrupt output known
    * - ``make gate-level`` within ``make pnr``, seed 1, on the block netlist of the weighted-share, silent-block, overflow-flag and link-register changes
-     - ``short_one_root`` compiled in two states: not finished after 90 minutes on 8 cores shared with other work, no result; reset from unknown state, run alone by the same command: every handshake and interrupt output known
+     - ``short_one_root`` compiled in two states: not finished after 90 minutes on 8 cores shared with other work, no result (a shortened run of the same build reached cycle 13,200 in 354 s); reset from unknown state, run alone by the same command: every handshake and interrupt output known
    * - ``make formal``, harnesses run in batches of at most two on 8 cores shared with ``make coverage``, by the CI script on a clean clone
      - ``ykp_sched_deficit`` proved with the waiting state (PDR, 163 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 23 with the overflow flag of every write (491 s), task ``cover`` reached all 14 cover statements within depth 32 (670 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` task ``prove`` proved (PDR, 158 s), 6 of 6 cover statements within depth 40 (232 s), task ``queue`` proved (PDR, 245 s), 6 of 6 cover statements within depth 30 (246 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40; 672 s in all with the uplink harnesses
    * - ``dv/formal.py formal/ykp_ul_sched_deficit.sby``, the uplink harness of ``make formal`` run alone on 8 shared cores
