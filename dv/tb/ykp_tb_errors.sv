@@ -1132,6 +1132,22 @@ module ykp_tb_errors;
     tb.reg_write(CellBase[cell_id] + RegIrqEnable, 32'hFF);
   endtask
 
+  // enable the cell and release descriptors up to prod into a ring that software does not read,
+  // so that the records past its size are dropped
+  task automatic fill_and_drop(int cell_id, int unsigned prod, int unsigned dropped,
+                               int unsigned kept);
+    longint unsigned drop_start;
+
+    tb.reg_write(CellBase[cell_id] + RegCtrl, 1);
+    drop_start = tb.cycle;
+    tb.reg_write(CellBase[cell_id] + RegDringProd, prod);
+    wait_value(cell_id, RegDringCons, prod, "descriptors up to the drops consumed");
+    wait_value(cell_id, RegCntDropped, dropped, "records dropped");
+    note_drop(cell_id, drop_start, tb.cycle);
+    wait_value(cell_id, RegRringWr, kept, "the ring filled");
+    tb.wait_cycles(200);
+  endtask
+
   // A record that carries the overflow flag is lost to an error response. The flag must stay
   // pending and reach the first record counted after it. With rewrite clear, a ring of two takes
   // records 0 and 1 and drops 2 to 4; software then reads both, record 5 is answered SLVERR and
@@ -1151,7 +1167,6 @@ module ykp_tb_errors;
     logic [39:0] ring_base = 40'h00_0780_0000 + 40'(cell_id) * 40'h10_0000;
     logic [63:0] word0[16];
     logic [63:0] word1[16];
-    longint unsigned drop_start;
 
     overflow_setup(cell_id, ring_base, ring_log2);
     for (int i = 0; i <= last; i++) begin
@@ -1160,14 +1175,7 @@ module ykp_tb_errors;
     end
 
     // a ring that software does not read: the records past its size are dropped
-    tb.reg_write(CellBase[cell_id] + RegCtrl, 1);
-    drop_start = tb.cycle;
-    tb.reg_write(CellBase[cell_id] + RegDringProd, first);
-    wait_value(cell_id, RegDringCons, first, "all descriptors of the full ring consumed");
-    wait_value(cell_id, RegCntDropped, dropped, "records dropped");
-    note_drop(cell_id, drop_start, tb.cycle);
-    wait_value(cell_id, RegRringWr, kept, "the ring filled");
-    tb.wait_cycles(200);
+    fill_and_drop(cell_id, first, dropped, kept);
     reg_check(CellBase[cell_id] + RegStatus, 32'h1, $sformatf("cell %0d STATUS with the ring full",
                                                              cell_id));
     reg_check(CellBase[cell_id] + RegIrqStatus, 32'h13, $sformatf(
@@ -1285,14 +1293,7 @@ module ykp_tb_errors;
     end
 
     // records 0 and 1 fill the ring, record 2 is dropped
-    tb.reg_write(CellBase[cell_id] + RegCtrl, 1);
-    drop_start = tb.cycle;
-    tb.reg_write(CellBase[cell_id] + RegDringProd, kept + 1);
-    wait_value(cell_id, RegDringCons, kept + 1, "descriptors up to the first drop consumed");
-    wait_value(cell_id, RegCntDropped, 1, "record 2 dropped");
-    note_drop(cell_id, drop_start, tb.cycle);
-    wait_value(cell_id, RegRringWr, kept, "the ring filled");
-    tb.wait_cycles(200);
+    fill_and_drop(cell_id, kept + 1, 1, kept);
     reg_check(CellBase[cell_id] + RegStatus, 32'h1, "cell 0 STATUS with the ring full");
     reg_check(CellBase[cell_id] + RegIrqStatus, 32'h13, "cell 0 IRQ_STATUS with the ring full");
     for (int i = 0; i < kept; i++)
