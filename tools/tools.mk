@@ -91,7 +91,9 @@ gate_sim = $(SIMULATOR) sim $(1) $(2) $(foreach m,$(IHP_CELL_MODELS),-v $(m)) --
 # Compiled two-state run of the netlist: the simulator's Verilator mode builds the testbench with the
 # netlist. It can't compile the kit's cell models (user primitives), so gate_cell_models writes models
 # of the cells from the slow Liberty file (output file); the kit's SRAM models compile as they are.
-GATE_VERILATE := $(SIMULATOR) verilate
+# POPPY_CELLS=plain keeps the simulator from merging cells into words: on one block netlist that merge
+# stepped the build down to its event form ("form: world"), which ran about 100 times slower.
+GATE_VERILATE := env POPPY_CELLS=plain $(SIMULATOR) verilate
 gate_cell_models = yosys -q -p "read_liberty -ignore_miss_func $(IHP_STD_SLOW); write_verilog -noattr $(1)"
 IHP_SRAM_MODELS := $(foreach m,1P_1024x64_c2_bm_bist 1P_core_behavioral_bm_bist 2P_512x32_c2_bm_bist \
 	2P_256x32_c2_bm_bist 2P_core_behavioral_bm_bist_ideal 2P_64x32_c2 2P_core_behavioral_ideal,\
