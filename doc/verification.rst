@@ -260,7 +260,7 @@ The units around each harness are free inputs, constrained only by what the spec
 Gate-level simulation
 ---------------------
 
-``make gate-level`` runs the netlist of ``make synth`` in two ways, and ``make pnr`` fails unless both pass. The top-level test ``short_one_root`` (one short root with one detection, its summary and the record interrupt) is compiled with the netlist in two states, every register starting from a value drawn from the seed as in the RTL tests, and its records must equal the fixed-point model. The standard cells are modelled from their Liberty functions for this run, because the kit's cell models use primitives that the compiled mode does not take. The reset test starts every register of the netlist unknown, holds reset for 16 cycles with idle inputs and requires every handshake and interrupt output to be known from the eighth reset cycle on and for 256 cycles after reset. It runs event-driven in four states with the kit's cell and SRAM models.
+``make gate-level`` runs the netlist of ``make synth`` in two ways, and ``make pnr`` fails unless both pass. The top-level test ``short_one_root`` (one short root with one detection, its summary and the record interrupt) is compiled with the netlist in two states, every register starting from a value drawn from the seed as in the RTL tests, and its records must equal the fixed-point model. The standard cells are modelled from their Liberty functions for this run, because the kit's cell models use primitives that the compiled mode does not take, and the build keeps every cell as its own model (``tools/README.rst``). The reset test starts every register of the netlist unknown, holds reset for 16 cycles with idle inputs and requires every handshake and interrupt output to be known from the eighth reset cycle on and for 256 cycles after reset. It runs event-driven in four states with the kit's cell and SRAM models.
 
 The netlist of the revision before the fix below was also run from unknown state in four states through ``short_one_root``, with a monitor of every register, to find the unknown status bits of earlier runs. Unknown values spread through the block within 25 cycles of the start of the first capture. The front end closes a capture that misses its deadline, and the deadline register is written two cycles after the start. For those two cycles the close compared the elapsed count with the previous capture's deadline, or after reset with a value never written, and the RTL hid this because an unknown ``if`` condition takes the else branch. A power-up deadline of zero would have closed the first capture after reset as incomplete. The close now waits for the first sample tick, as the deadline of a skipped occasion already did. The netlist with the fix has not yet been run that way. A few data registers are unknown from reset until first written (the correlator's PDP read target, the front end's written repetition, the host's late-descriptor compare) and reach no control before that. No unknown value was traced to the cell or SRAM models: the kit's SRAM models neither write nor read under an unknown enable. The directed tests ``desc_err`` and ``irq`` passed on the same netlist from unknown state in four states, with every record and ``IRQ_STATUS`` read as expected. These four-state runs are not part of ``make gate-level``, because ``short_one_root`` takes about an hour that way.
 
@@ -307,6 +307,8 @@ Results
      - ``short_one_root`` compiled in two states: records equal to the fixed-point model in 1,572 s with the build, on 8 cores shared with other work (the netlist of an earlier revision of the detector took 331 s under light load); reset from unknown state: every handshake and interrupt output known
    * - ``make gate-level`` within ``make pnr``, seed 1, on the block netlist of the weighted-share, silent-block, overflow-flag and link-register changes
      - ``short_one_root`` compiled in two states: not finished after 90 minutes on 8 cores shared with other work, no result (a shortened run of the same build reached cycle 13,200 in 354 s); reset from unknown state, run alone by the same command: every handshake and interrupt output known
+   * - ``make gate-level`` within ``make pnr``, seed 1, on the same block netlist, with the build keeping every cell as its own model
+     - ``short_one_root`` compiled in two states: records equal to the fixed-point model, 1,522 checks, 2 of 2 records, none different, finished about 248,000 cycles in; 97 s with the build, about 3,000 cycles a second. The earlier build had fallen back to a slower program form on this netlist, about 35 cycles a second, so that the run would have needed about two hours; it was not hung. Reset from unknown state: every handshake and interrupt output known. ``make pnr`` took 1,233 s from end to end on 8 cores with nothing else running
    * - ``make formal``, harnesses run in batches of at most two on 8 cores shared with ``make coverage``, by the CI script on a clean clone
      - ``ykp_sched_deficit`` proved with the waiting state (PDR, 163 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 23 with the overflow flag of every write (491 s), task ``cover`` reached all 14 cover statements within depth 32 (670 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` task ``prove`` proved (PDR, 158 s), 6 of 6 cover statements within depth 40 (232 s), task ``queue`` proved (PDR, 245 s), 6 of 6 cover statements within depth 30 (246 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40; 672 s in all with the uplink harnesses
    * - ``dv/formal.py formal/ykp_ul_sched_deficit.sby``, the uplink harness of ``make formal`` run alone on 8 shared cores
