@@ -308,7 +308,7 @@ Results
    * - ``make gate-level`` within ``make pnr``, seed 1, on the block netlist of the weighted-share, silent-block, overflow-flag and link-register changes
      - ``short_one_root`` compiled in two states: not finished after 90 minutes on 8 cores shared with other work, no result (a shortened run of the same build reached cycle 13,200 in 354 s); reset from unknown state, run alone by the same command: every handshake and interrupt output known
    * - ``make gate-level`` within ``make pnr``, seed 1, on the same block netlist, with the build keeping every cell as its own model
-     - ``short_one_root`` compiled in two states: records equal to the fixed-point model, 1,522 checks, 2 of 2 records, none different, finished about 248,000 cycles in; 97 s with the build, about 3,000 cycles a second. The earlier build had fallen back to a slower program form on this netlist, about 35 cycles a second, so that the run would have needed about two hours; it was not hung. Reset from unknown state: every handshake and interrupt output known. ``make pnr`` took 1,233 s from end to end on 8 cores with nothing else running
+     - ``short_one_root`` compiled in two states: records equal to the fixed-point model, 1,522 checks, 2 of 2 records, none different, finished about 248,000 cycles in; 97 s with the build, about 2,600 cycles a second with the build counted. The log of the earlier build said that it had fallen back to a slower program form on this netlist, and a shortened run of that build advanced at about 35 cycles a second, at which rate the test needs about two hours. Reset from unknown state: every handshake and interrupt output known. ``make pnr`` took 1,233 s from end to end on 8 cores with no other work on the machine; the block synthesis and the gate-level test ran beside the first unit layouts
    * - ``make formal``, harnesses run in batches of at most two on 8 cores shared with ``make coverage``, by the CI script on a clean clone
      - ``ykp_sched_deficit`` proved with the waiting state (PDR, 163 s); ``ykp_rpt_seq`` task ``bmc`` passed to depth 23 with the overflow flag of every write (491 s), task ``cover`` reached all 14 cover statements within depth 32 (670 s); ``ykp_smem_halves`` proved (PDR, 14 s), 4 of 4 cover statements within depth 12; ``ykp_host_abort`` task ``prove`` proved (PDR, 158 s), 6 of 6 cover statements within depth 40 (232 s), task ``queue`` proved (PDR, 245 s), 6 of 6 cover statements within depth 30 (246 s); ``ykp_fft_feed_shift`` proved (PDR, 9 s), 1 of 1 cover statement within depth 40; 672 s in all with the uplink harnesses
    * - ``dv/formal.py formal/ykp_ul_sched_deficit.sby``, the uplink harness of ``make formal`` run alone on 8 shared cores
