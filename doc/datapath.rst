@@ -59,7 +59,7 @@ A PDP buffer holds M unsigned 32-bit points. Word w (0 ≤ w < M/2) holds point 
 Unit boundaries
 ---------------
 
-The block is laid out unit by unit from one constraint file (``syn/ykp.sdc``), so every member of a link between units is budgeted at both ends, and the two budgets of a member must fit in one period together. The clock period is 12.5 ns and its uncertainty 0.3 ns, which leaves 12.2 ns to a path. A member that leaves a register of the sending unit with no logic behind it, or enters registers of the receiving unit with no logic in front of them, has a maximum delay of 5.0 ns at both ends. The unregistered side then has 7.2 ns, and the registered side, which holds only a register and a port buffer, shares the other 5.0 ns with the route between the units. A member that passes logic in both units has a maximum delay of 6.5 ns at both ends, so each unit has 5.7 ns for its logic and 0.8 ns is left for the route between the units (about 2 mm of buffered wire at the slow corner) and any skew between their clock trees. For hold, the sender keeps every link output stable until 0.5 ns after the clock edge at its clock port, and the receiver takes a link input as changing no earlier (minimum delays of −0.5 ns at the output and 0.5 ns at the input). ``rst_n`` is budgeted to reach a unit at 3.5 ns, 2.0 ns from the SoC's reset synchronizer and 1.5 ns through the block's reset tree, and no earlier than 0.5 ns, like a link input. The tree counts because ``rst_n`` also gates handshakes to other units, so its arrival starts paths across the links.
+The block is laid out unit by unit from one constraint file (``syn/ykp.sdc``), so every member of a link between units is budgeted at both ends, and the two budgets of a member must fit in one period together. The clock period is 12.5 ns and its uncertainty 0.3 ns, which leaves 12.2 ns to a path. A member that leaves a register of the sending unit with no logic behind it, or enters registers of the receiving unit with no logic in front of them, has a maximum delay of 5.0 ns at both ends. The unregistered side then has 7.2 ns, and the registered side, which holds only a register and a port buffer, shares the other 5.0 ns with the route between the units. A member that passes logic in both units has a maximum delay of 6.5 ns at both ends, so each unit has 5.7 ns for its logic and 0.8 ns is left for the route between the units (about 2 mm of buffered wire at the slow corner) and any skew between their clock trees. For hold, the sender keeps every link output stable until 0.5 ns after the clock edge at its clock port, and the receiver takes a link input as changing no earlier (minimum delays of −0.5 ns at the output and 0.5 ns at the input), so the two layouts of a link cover its hold as long as the clock reaches the two units within the wire delay of the link, which the assembled block's clock tree must meet. ``rst_n`` is budgeted to reach a unit at 3.5 ns, 2.0 ns from the SoC's reset synchronizer and 1.5 ns through the block's reset tree, and no earlier than 0.5 ns, like a link input. The tree counts because ``rst_n`` also gates handshakes to other units, so its arrival starts paths across the links.
 
 The table below gives, for every link of ``ykp_top`` and each direction, the members registered on each side, as read from the RTL elaborated by Yosys. A member that both sides register is listed under the sender. The members under "not registered" pass logic in both units (a handshake decode, a request arbiter, a read mux, or a gate with ``rst_n``), 36 signals in 23 directions of 14 links. The front end passes ``arm.cell_abort`` straight to the forward FFT as ``fft_job.cell_abort``, so that member leaves the host's register with no logic behind it and is listed as registered in the sender.
 

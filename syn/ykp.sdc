@@ -41,7 +41,8 @@ if {$sdc_unit} {
   # link hold
   # The sender holds its link outputs until 0.5 ns after the edge at its clock port, and the
   # receiver takes a link input as changing no earlier, so the two unit layouts together cover
-  # hold across the link.
+  # hold across the link as long as the clock reaches the two units within the wire delay of the
+  # link, which the assembled block's clock tree must meet.
   set_input_delay -clock clk -min 0.5 [get_ports -filter {direction == input} *.*]
   set_output_delay -clock clk -min -0.5 [get_ports -filter {direction == output} *.*]
 
