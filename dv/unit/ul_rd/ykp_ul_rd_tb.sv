@@ -5,7 +5,18 @@ module ykp_ul_rd_tb;
   localparam int unsigned MaxItems = 256;
   localparam int unsigned MaxReads = 65536;
   localparam int unsigned MaxBeats = 1048576;
-  localparam longint unsigned TimeoutCycles = 5000000;
+  localparam int unsigned MaxLatency = 100;
+  localparam int unsigned MaxItemGap = 2000;
+  localparam int unsigned AbortCycles = 20000;
+
+  // watchdog allowances
+  // A beat costs under 2.5 cycles here on average, because the memory returns one in 8 of 10 cycles
+  // shared by two IDs and the streams take one in 7 of 10. Allow 4, and the full memory latency for
+  // every read as if none overlapped.
+  localparam int unsigned CyclesPerBeat = 4;
+  // The longest span without a beat is an abort's discard of a full return buffer (256 beats) behind
+  // the memory latency, a few hundred cycles.
+  localparam int unsigned QuietCycles = 2000;
 
   logic clk;
   logic rst_n;
@@ -88,6 +99,7 @@ module ykp_ul_rd_tb;
   bit item_error[MaxItems];
   int unsigned read_first[MaxItems];
   int unsigned beat_first[MaxItems];
+  longint unsigned item_cost[MaxItems];
 
   // expectations of the fired items
   typedef struct {
@@ -200,6 +212,30 @@ module ykp_ul_rd_tb;
     for (int i = beat_count; i > 0; i--) beat_first[beat_item[i-1]] = i - 1;
   endfunction
 
+  // watchdog limits from the vectors
+  longint unsigned item_wait_limit;
+  longint unsigned run_limit;
+
+  function automatic void set_limits();
+    longint unsigned dearest;
+    longint unsigned total;
+    for (int i = 0; i < item_count; i++) item_cost[i] = 0;
+    for (int i = 0; i < read_count; i++) item_cost[read_item[i]] += MaxLatency;
+    for (int i = 0; i < beat_count; i++) item_cost[beat_item[i]] += CyclesPerBeat;
+    dearest = 0;
+    total = 0;
+    for (int i = 0; i < item_count; i++) begin
+      if (item_cost[i] > dearest) dearest = item_cost[i];
+      total += item_cost[i];
+    end
+
+    // With a queue of one, an offered item waits at most for the walk of the item ahead of the
+    // queued one.
+    item_wait_limit = dearest + QuietCycles;
+    run_limit = total + longint'(item_count) * (MaxItemGap + 1) + longint'(aborts_wanted) * AbortCycles +
+        QuietCycles;
+  endfunction
+
   function automatic bit beat_error(longint unsigned addr);
     for (int i = 0; i < item_count; i++) if (item_error[i] && error_addr[i] == addr) return 1'b1;
     return 1'b0;
@@ -247,7 +283,7 @@ module ykp_ul_rd_tb;
       if (!ctl.abort[item.item.cell_id]) expect_item(next_item);
       next_item <= next_item + 1;
       item.valid <= 1'b0;
-      item_gap <= $urandom_range(0, 3) == 0 ? $urandom_range(0, 2000) : $urandom_range(0, 30);
+      item_gap <= $urandom_range(0, 3) == 0 ? $urandom_range(0, MaxItemGap) : $urandom_range(0, 30);
     end else if (item_gap != 0) begin
       item_gap <= item_gap - 1;
     end else if (!item.valid && next_item < item_count && !ctl.abort[items[next_item].cell_id]) begin
@@ -272,7 +308,7 @@ module ykp_ul_rd_tb;
       forget_cell(1);
     end else if (ctl.abort[1]) begin
       if (!ctl.rd_busy[1] && cycle > abort_since + 20) ctl.abort[1] <= 1'b0;
-      if (cycle > abort_since + 20000) begin
+      if (cycle > abort_since + AbortCycles) begin
         fail("abort of cell_id 1 does not complete");
         ctl.abort[1] <= 1'b0;
       end
@@ -366,7 +402,7 @@ module ykp_ul_rd_tb;
                            exp_reads.size() ? exp_reads[0].addr : 0, exp_reads.size() ? exp_reads[0].beats : 0));
           end
           outstanding_grid += beats;
-          r_queue[0].push_back('{ready_at: cycle + $urandom_range(4, 100), addr: a, beats: beats, grid: 1'b1});
+          r_queue[0].push_back('{ready_at: cycle + $urandom_range(4, MaxLatency), addr: a, beats: beats, grid: 1'b1});
         end else begin
           if (exp_fetch_ar.size() == 0 || exp_fetch_ar[0] != a || exp_fetch_len[0] != beats) begin
             fail($sformatf("fetch read %h len %0d not expected", a, beats));
@@ -374,7 +410,7 @@ module ykp_ul_rd_tb;
             void'(exp_fetch_ar.pop_front());
             void'(exp_fetch_len.pop_front());
           end
-          r_queue[1].push_back('{ready_at: cycle + $urandom_range(4, 100), addr: a, beats: beats, grid: 1'b0});
+          r_queue[1].push_back('{ready_at: cycle + $urandom_range(4, MaxLatency), addr: a, beats: beats, grid: 1'b0});
         end
       end
     end
@@ -479,6 +515,53 @@ module ykp_ul_rd_tb;
     in_reset <= !rst_n;
   end
 
+  // cycle watchdogs
+  longint unsigned item_wait;
+  longint unsigned quiet;
+  longint unsigned longest_item_wait;
+  longint unsigned longest_quiet;
+
+  function automatic bit work_pending();
+    if (item.valid || ctl.rd_busy != '0 || exp_reads.size() != 0 || exp_fetch.size() != 0) return 1'b1;
+    for (int c = 0; c < NumCells; c++) begin
+      if (exp_dmrs[c].size() != 0 || exp_data[c].size() != 0 || exp_stat[c].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic watchdog(string msg);
+    errors++;
+    $display("ERROR cycle %0d: cycle watchdog: %s", cycle, msg);
+    report();
+    $fatal(1, "reader bench failed");
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle >= run_limit)
+      watchdog($sformatf("reads not finished, %0d of %0d items fired, limit %0d cycles", next_item,
+                         item_count, run_limit));
+    if (!rst_n) begin
+      item_wait = 0;
+      quiet = 0;
+    end else begin
+      if (item.valid && !item.fire) item_wait++;
+      else item_wait = 0;
+      if (item_wait > longest_item_wait) longest_item_wait = item_wait;
+      if (item_wait >= item_wait_limit)
+        watchdog($sformatf("item %0d of cell_id %0d offered for %0d cycles and not taken", next_item,
+                           item.item.cell_id, item_wait));
+
+      if (!work_pending() || item.fire || (dmrs.valid && dmrs.ready) || (data.valid && data.ready) ||
+          (rdstat.valid && rdstat.ready) || fetch.rsp_valid)
+        quiet = 0;
+      else quiet++;
+      if (quiet > longest_quiet) longest_quiet = quiet;
+      if (quiet >= QuietCycles)
+        watchdog($sformatf("no item taken and no beat returned for %0d cycles with work pending (rd_busy %b)",
+                           quiet, ctl.rd_busy));
+    end
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic bit all_done();
@@ -489,10 +572,18 @@ module ykp_ul_rd_tb;
     return ctl.abort == '0 && ctl.rd_busy == '0;
   endfunction
 
+  function automatic void report();
+    $display("items %0d, aborts %0d, cycles %0d", item_count, aborts_done, cycle);
+    $display("watchdogs: run %0d cycles, longest item wait %0d of %0d, longest quiet span %0d of %0d",
+             run_limit, longest_item_wait, item_wait_limit, longest_quiet, QuietCycles);
+    $display("%0d passed, %0d failed", checks, errors);
+  endfunction
+
   initial begin
     int unsigned reset_at;
     load_vectors();
     if (!$value$plusargs("aborts=%d", aborts_wanted)) aborts_wanted = 3;
+    set_limits();
     cycle = 0;
     next_item = 0;
     rst_n = 1'b0;
@@ -522,12 +613,10 @@ module ykp_ul_rd_tb;
     @(posedge clk);
     rst_n <= 1'b1;
 
-    while (!all_done() && cycle < TimeoutCycles) @(posedge clk);
-    if (cycle >= TimeoutCycles) fail("cycle watchdog: reads not finished");
+    while (!all_done()) @(posedge clk);
     repeat (20) @(posedge clk);
     if (ctl.rd_busy != '0) fail("reader busy when idle");
-    $display("items %0d, aborts %0d, cycles %0d", item_count, aborts_done, cycle);
-    $display("%0d passed, %0d failed", checks, errors);
+    report();
     if (errors != 0) $fatal(1, "reader bench failed");
     $finish;
   end
