@@ -2,13 +2,19 @@
 """Run the mutant table: apply each row's fault to a copy of the project and run the row's test.
 
 python3 dv/mutants/run.py [--jobs N] [--block ul] [UNIT ...]
+python3 dv/mutants/run.py [--block ul] --source ID
 
 Only rows of the units named run (all units without names). A row is killed when its test fails in the
-simulator or its cycle watchdog fires. A mutant that does not build, a line whose old text is gone, a
-wall-clock time-out and a survivor each fail the run, as they need a decision in the table.
+simulator or its cycle watchdog fires. A survivor listed in the waivers counts as proved equivalent only when
+its proof harness passes. A mutant that does not build, a line whose old text is gone, a wall-clock time-out,
+a failed or undecided proof and any other survivor each fail the run, as they need a decision in the table.
+
+--source ID writes the row's file, with its fault applied and its module renamed NAME_mutant, under
+build/mutants/BLOCK/source/ID, where an equivalence harness reads it beside the unchanged design.
 """
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -20,6 +26,7 @@ ROOT = Path(__file__).resolve().parents[2]
 MAX_WAIVERS = 2
 BLOCK = None
 WALL_SECONDS = 900
+PROOF_SECONDS = 1800
 
 
 def rows():
@@ -70,6 +77,38 @@ def apply(path, row):
     return True
 
 
+def mutant_source(row):
+    """The row's file with its fault applied and its module renamed, for a harness that holds both."""
+    source = ROOT / row["file"]
+    module = source.stem
+    folder = ROOT / "build" / "mutants" / BLOCK["name"] / "source" / row["id"]
+    folder.mkdir(parents=True, exist_ok=True)
+    target = folder / f"{module}_mutant.sv"
+    shutil.copy2(source, target)
+    if not apply(target, row):
+        return None
+    text, count = re.subn(rf"^module\s+{module}\b", f"module {module}_mutant", target.read_text(), count=1,
+                          flags=re.M)
+    if count != 1:
+        return None
+    target.write_text(text)
+    return target
+
+
+def prove(row, harness):
+    """Run the waiver's equivalence harness on the row's mutant source; only a pass counts."""
+    if mutant_source(row) is None:
+        return "line gone"
+    try:
+        result = subprocess.run([sys.executable, "dv/formal.py", harness], cwd=ROOT, capture_output=True,
+                                text=True, timeout=PROOF_SECONDS)
+    except subprocess.TimeoutExpired:
+        return "proof timed out"
+    for line in result.stdout.splitlines():
+        print(f"{row['id']} {line}", flush=True)
+    return "proved" if result.returncode == 0 else "proof failed"
+
+
 def builds(copy):
     result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                              "--top-module", BLOCK["top"], "-F", BLOCK["files"]], cwd=copy, capture_output=True,
@@ -112,6 +151,16 @@ def run_row(row):
     return row, outcome
 
 
+def waivers():
+    """Waived rows: ID, the proof harness that shows the mutant equivalent, and the reason."""
+    found = {}
+    for line in (ROOT / BLOCK["waivers"]).read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, harness, reason = (line.split(None, 2) + ["", ""])[:3]
+            found[name] = (harness, reason)
+    return found
+
+
 def main():
     global BLOCK
     args = sys.argv[1:]
@@ -120,12 +169,32 @@ def main():
         workers = max(1, int(args[1]))
         args = args[2:]
     BLOCK, args = block_from_args(args)
+    if args[:1] == ["--source"]:
+        row = next((row for row in rows() if row["id"] == args[1]), None)
+        target = mutant_source(row) if row else None
+        print(target.relative_to(ROOT) if target else f"{args[1]}: no such row or its line is gone")
+        return 0 if target else 1
     units = set(args)
     selected = [row for row in rows() if not units or row["unit"] in units]
     if not selected:
         print("no mutant rows selected")
         return 1
+    waived = waivers()
+    if len(waived) > MAX_WAIVERS:
+        print(f"{len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+        return 1
+    for name, (harness, _) in waived.items():
+        if not harness.endswith(".sby") or not (ROOT / harness).is_file():
+            print(f"{name}: waiver names no proof harness ({harness or 'none'})")
+            return 1
     (ROOT / "build" / "mutants" / BLOCK["name"]).mkdir(parents=True, exist_ok=True)
+
+    def run_and_prove(row):
+        row, outcome = run_row(row)
+        if outcome == "survived" and row["id"] in waived:
+            outcome = prove(row, waived[row["id"]][0])
+        return row, outcome
+
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         # every test must pass on the unchanged design first, or no kill means anything
@@ -136,25 +205,19 @@ def main():
         if broken:
             print(f"0 passed, {len(selected)} failed")
             return 1
-        for row, outcome in pool.map(run_row, selected):
+        for row, outcome in pool.map(run_and_prove, selected):
             outcomes.append((row, outcome))
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:14} {row['test']:24} {outcome}",
                   flush=True)
-    waived = {}
-    for line in (ROOT / BLOCK["waivers"]).read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            name, _, reason = line.partition(" ")
-            waived[name] = reason
-    if len(waived) > MAX_WAIVERS:
-        print(f"{len(waived)} waivers, at most {MAX_WAIVERS} allowed")
-        return 1
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
-    accepted = [row["id"] for row, outcome in outcomes if outcome == "survived" and row["id"] in waived]
-    for name in accepted:
-        print(f"{name} survived and is waived: {waived[name]}")
-    print(f"{killed} killed, {len(accepted)} waived, {len(outcomes) - killed - len(accepted)} other")
-    print(f"{killed + len(accepted)} passed, {len(outcomes) - killed - len(accepted)} failed")
-    return 0 if killed + len(accepted) == len(outcomes) else 1
+    proved = [row["id"] for row, outcome in outcomes if outcome == "proved"]
+    for name in proved:
+        print(f"{name} survived its test, proved equivalent by {waived[name][0]} and waived: {waived[name][1]}")
+    other = len(outcomes) - killed - len(proved)
+    print(f"{len(outcomes)} rows of {len(rows())}: {killed} killed, {len(proved)} proved equivalent and waived, "
+          f"{other} other")
+    print(f"{killed + len(proved)} passed, {other} failed")
+    return 0 if other == 0 else 1
 
 
 if __name__ == "__main__":
