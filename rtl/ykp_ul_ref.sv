@@ -98,8 +98,15 @@ module ykp_ul_ref
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prep_cell_q <= '0;
+    end else if (!prep_run_q && !prep_done_q && head_valid) begin
+      prep_cell_q <= head_cell;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!prep_run_q && !prep_done_q && head_valid) begin
-      prep_cell_q  <= head_cell;
       prep_bit_q   <= 5'(RecipBits - 1);
       prep_rem_q   <= '0;
       prep_recip_q <= '0;
