@@ -41,6 +41,11 @@ def run(harness):
     folder = os.path.dirname(os.path.abspath(harness))
     prefix = os.path.join(OUT, name)
     log = os.path.join(OUT, f"{name}.log")
+    tasks = subprocess.run(["sby", "--dumptasks", os.path.basename(harness)], cwd=folder, capture_output=True,
+                           text=True).stdout.split() or [""]
+    # results of an earlier run must not stand in for a run that fails before it writes its own
+    for task in tasks:
+        shutil.rmtree(f"{prefix}_{task}" if task else prefix, ignore_errors=True)
     with open(log, "w") as handle:
         # sby and its solvers run in a group of their own, so a time-out stops them all
         process = subprocess.Popen(["sby", "-f", "--prefix", prefix, os.path.basename(harness)], cwd=folder,
@@ -51,8 +56,6 @@ def run(harness):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             code = None
-    tasks = subprocess.run(["sby", "--dumptasks", os.path.basename(harness)], cwd=folder, capture_output=True,
-                           text=True).stdout.split() or [""]
     lines = []
     ok = code == 0
     if code is None:
