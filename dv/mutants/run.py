@@ -5,8 +5,8 @@ python3 dv/mutants/run.py [--jobs N] [--block ul] [UNIT ...]
 python3 dv/mutants/run.py [--block ul] --source ID
 
 Only rows of the units named run (all units without names). A row is killed when its test fails in the
-simulator or its cycle watchdog fires. A survivor listed in the waivers counts as proved equivalent only when
-its proof harness passes. A mutant that does not build, a line whose old text is gone, a wall-clock time-out,
+simulator or its cycle watchdog fires. A survivor listed in the waivers counts only when its proof
+harness passes. A mutant that does not build, a line whose old text is gone, a wall-clock time-out,
 a failed or undecided proof and any other survivor each fail the run, as they need a decision in the table.
 
 --source ID writes the row's file, with its fault applied and its module renamed NAME_mutant, under
@@ -16,6 +16,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -98,15 +99,19 @@ def mutant_source(row):
 def prove(row, harness):
     """Run the waiver's equivalence harness on the row's mutant source; only a pass counts."""
     if mutant_source(row) is None:
-        return "line gone"
+        return "no mutant source"
+    # the runner and its solvers run in a group of their own, so a time-out stops them all
+    process = subprocess.Popen([sys.executable, "dv/formal.py", harness], cwd=ROOT, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run([sys.executable, "dv/formal.py", harness], cwd=ROOT, capture_output=True,
-                                text=True, timeout=PROOF_SECONDS)
+        output, _ = process.communicate(timeout=PROOF_SECONDS)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "proof timed out"
-    for line in result.stdout.splitlines():
+    for line in output.splitlines():
         print(f"{row['id']} {line}", flush=True)
-    return "proved" if result.returncode == 0 else "proof failed"
+    return "proved" if process.returncode == 0 else "proof failed"
 
 
 def builds(copy):
@@ -157,7 +162,7 @@ def waivers():
     for line in (ROOT / BLOCK["waivers"]).read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             name, harness, reason = (line.split(None, 2) + ["", ""])[:3]
-            found[name] = (harness, reason)
+            found[name] = (harness, reason.strip())
     return found
 
 
@@ -187,6 +192,9 @@ def main():
         if not harness.endswith(".sby") or not (ROOT / harness).is_file():
             print(f"{name}: waiver names no proof harness ({harness or 'none'})")
             return 1
+        if not waived[name][1]:
+            print(f"{name}: waiver gives no reason")
+            return 1
     (ROOT / "build" / "mutants" / BLOCK["name"]).mkdir(parents=True, exist_ok=True)
 
     def run_and_prove(row):
@@ -212,9 +220,9 @@ def main():
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
     proved = [row["id"] for row, outcome in outcomes if outcome == "proved"]
     for name in proved:
-        print(f"{name} survived its test, proved equivalent by {waived[name][0]} and waived: {waived[name][1]}")
+        print(f"{name} survived its test, {waived[name][0]} passed, waived: {waived[name][1]}")
     other = len(outcomes) - killed - len(proved)
-    print(f"{len(outcomes)} rows of {len(rows())}: {killed} killed, {len(proved)} proved equivalent and waived, "
+    print(f"{len(outcomes)} rows of {len(rows())}: {killed} killed, {len(proved)} waived with a passing proof, "
           f"{other} other")
     print(f"{killed + len(proved)} passed, {other} failed")
     return 0 if other == 0 else 1
