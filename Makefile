@@ -147,11 +147,10 @@ accuracy-ul:
 	@$(tools_check) || { echo "simulator missing"; exit 1; }
 	$(PYTHON) dv/ul/accuracy_ul.py --seed 1 --jobs $(JOBS) --sim-cmd "$(call UL_SIM,{seed})"
 
-# mutants: the deliberate one-line faults of dv/mutants/mutants.tsv, each on a copy, against its test
-MUTANT_UNITS ?= host sched rpt smem fe fft rootgen corr det
-# the uplink units whose rows are all killed; the reader and the reference generator each keep a survivor
-# without a catching test or a proof (dv/ul/mutants/README.rst)
-UL_MUTANT_UNITS ?= host sched wr mmse eq chest
+# mutants: the deliberate one-line faults of both tables, each on a copy, against its test, and the proof of
+# each waived survivor; every row of a table when its unit list is empty
+MUTANT_UNITS ?=
+UL_MUTANT_UNITS ?=
 MUTANT_JOBS ?= $(shell expr $$(nproc) / 2)
 
 mutants:

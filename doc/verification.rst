@@ -182,7 +182,7 @@ The interface specification leaves the order of records of different occasions o
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds the deliberate test bugs, one line each, with the test that catches each (``dv/mutants/README.rst``). ``make mutants`` runs them on copies of the project.
+``dv/mutants/mutants.tsv`` holds the deliberate test bugs, one line each, with the test that catches each (``dv/mutants/README.rst``). ``make mutants`` runs them on copies of the project, and runs the proof of the one waived row (M17) when it survives its test.
 
 Coverage
 --------

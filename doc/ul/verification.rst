@@ -127,4 +127,4 @@ Proofs, coverage and mutants
 
 The drain after an abort (``rd_busy`` low within the return buffer's beats plus six cycles of ready streams once no read or fetch of the cell is open) is asserted in the reader's checker in simulation only. The solver did not finish the first step at which the harness can reach that bound, in bounded or unbounded mode. The writer's drain after an abort is not proved. The bound checkers of the scheduler, reader and writer carry concurrent assertions of the deficit bound, the credits, the abort rules of the reader, the sequence steps and the ring write index, which run in every simulation.
 
-``make coverage`` measures line and branch coverage of the uplink RTL under Verilator over the uplink tests and the cover points of ``dv/ul/tb/ykp_ul_tb_cover.sv`` (every L and G, hopping, shortening, extended CP, phase lists, each error row, an abort with each unit busy, a full ring). ``make mutants`` runs the rows of ``dv/ul/mutants/mutants.tsv`` that its README lists. ``make accuracy-ul`` runs 1,000 generated allocations against the floating-point model outside CI (``dv/ul/README.rst``).
+``make coverage`` measures line and branch coverage of the uplink RTL under Verilator over the uplink tests and the cover points of ``dv/ul/tb/ykp_ul_tb_cover.sv`` (every L and G, hopping, shortening, extended CP, phase lists, each error row, an abort with each unit busy, a full ring). ``make mutants`` runs every row of ``dv/ul/mutants/mutants.tsv`` and the proofs of its two waived rows (``dv/ul/mutants/README.rst``). ``make accuracy-ul`` runs 1,000 generated allocations against the floating-point model outside CI (``dv/ul/README.rst``).
