@@ -47,7 +47,7 @@ TOP_TESTS := regs desc_err axi_err abort irq overrun long_one_root short_one_roo
 	perf_budget perf_third_ready perf_abort perf_join_w15 perf_backlog err_stall_next owed_stall owed_abort order_refused rpt_error abort_queued abort_late abort_sweep fft_sat \
 	perf_abort_queued perf_abort_running rpt_latency_64 rpt_error_window perf_weight_short_9_6 perf_weight_short_14_2 \
 	perf_weight_short_8_1 perf_weight_long_15_9 rpt_overflow_error rpt_overflow_rewrite \
-	rpt_overflow_inflight
+	rpt_overflow_inflight refused_three
 TOP_RESET_TESTS := long_one_root
 VERILATOR_TESTS := long_one_root
 DET_TESTS := straddle ncs0 two_ues sidelobe short frac_delay window_edge guard0 guard2 sidelobe_distance sidelobe_strong straddle_half guard_cut far_sidelobe silent_short silent_long silent_zero_thresholds

@@ -130,6 +130,8 @@ The interface specification leaves the order of records of different occasions o
      - two-repetition captures ended by a stalled stream or an abort in the first repetition, during its transform and in the second repetition, each followed by occasions that take the same halves: every record against the model, each abort done within its bound; at each abort one descriptor is armed (aborted summary) and one waits in the shadow (no record), and ``DRING_CONS`` counts both
    * - ``order_refused``
      - an occasion refused during a 24-root two-repetition capture, whose incomplete summary falls between that capture's detections: records matched per occasion, none after its summary
+   * - ``refused_three``
+     - occasions at subframes 2, 3 and 4 refused during the capture of an occasion at subframe 1 with sample offset 40,000 and two repetitions, so that the third is refused while the other two are timed: one incomplete summary for each, none repeated, and the occasions at subframes 1 and 6 reported against the model, with ``DRING_CONS`` 5
    * - ``perf_join_w15``
      - weights 15, cell 1 at 64 roots running alone before cell 0 starts: whenever cell 0 becomes eligible, at most two items of cell 1 (the one in the output register and one grant) pass before its first, and its records stay within 80,000 cycles
    * - ``perf_weight_short_9_6``
