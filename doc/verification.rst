@@ -69,7 +69,7 @@ Fixed-point model
 - detector: pre-threshold, noise count and sum, no detection for a root with no point below the pre-threshold or for a window whose peak is zero, group threshold by cross-multiplication, windows from K, Q(X) and B(X), peak search, thresholds A and B, the guard from ``GUARD`` cut to the window length, the sidelobe rule with the envelope E(d) computed from its formula, the interpolation and the timing advance;
 - records: detections in root and preamble order, then the summary, sequence numbers per cell and descriptor error records.
 
-Descriptor handling is modelled at the level the test cases need. An invalid descriptor gives an error record with code 1 when it is fetched. A valid descriptor is taken for capture when the previous occasion of the cell starts, and it is late (error code 2) when its start subframe does not lie ahead of that occasion's. The capture of each antenna runs from its marker matched to the antenna-0 marker of the start subframe to its sample p0 + E, counted in the beats that the block accepts, and it is closed as incomplete when a stream has not started or has not delivered that sample one subframe after the expected end. An occasion whose start marker arrives while the previous capture of the cell is open is not captured and gives an incomplete summary at its own deadline. An abort ends every occasion that was armed and not yet reported with an aborted summary and drops a descriptor not yet armed. The records of an occasion are placed after the error records produced before its capture ends plus an estimate of its processing time (the first transform, its IFFTs and its detection, with the other cell idle). Records beyond the ring size are dropped unless software drains the ring. Expiry, overrun, AXI error responses, reset and report-queue overflow are not modelled.
+Descriptor handling is modelled at the level the test cases need. An invalid descriptor gives an error record with code 1 when it is fetched. A valid descriptor is taken for capture when the previous occasion of the cell starts, and it is late (error code 2) when its start subframe does not lie ahead of that occasion's. The capture of each antenna runs from its marker matched to the antenna-0 marker of the start subframe to its sample p0 + E, counted in the beats that the block accepts, and it is closed as incomplete when a stream has not started or has not delivered that sample one subframe after the expected end. An occasion whose start marker arrives while the previous capture of the cell is open is not captured and gives an incomplete summary at its own deadline, or at its start marker when two other refused occasions of the cell are still being timed. An abort ends every occasion that was armed and not yet reported with an aborted summary and drops a descriptor not yet armed. The records of an occasion are placed after the error records produced before its capture ends plus an estimate of its processing time (the first transform, its IFFTs and its detection, with the other cell idle). Records beyond the ring size are dropped unless software drains the ring. Expiry, overrun, AXI error responses, reset and report-queue overflow are not modelled.
 
 Floating-point model
 --------------------
@@ -131,7 +131,7 @@ The interface specification leaves the order of records of different occasions o
    * - ``order_refused``
      - an occasion refused during a 24-root two-repetition capture, whose incomplete summary falls between that capture's detections: records matched per occasion, none after its summary
    * - ``refused_three``
-     - occasions at subframes 2, 3 and 4 refused during the capture of an occasion at subframe 1 with sample offset 40,000 and two repetitions, so that the third is refused while the other two are timed: one incomplete summary for each, none repeated, and the occasions at subframes 1 and 6 reported against the model, with ``DRING_CONS`` 5
+     - occasions at subframes 2, 3 and 4 refused during the capture of an occasion at subframe 1 with sample offset 40,000 and two repetitions, so that the third is refused while the other two are timed: one incomplete summary for each, none repeated, the third's written first, and every record against the model in its order, with ``DRING_CONS`` 5
    * - ``perf_join_w15``
      - weights 15, cell 1 at 64 roots running alone before cell 0 starts: whenever cell 0 becomes eligible, at most two items of cell 1 (the one in the output register and one grant) pass before its first, and its records stay within 80,000 cycles
    * - ``perf_weight_short_9_6``

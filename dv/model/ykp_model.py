@@ -154,8 +154,10 @@ def cell_records(case, cell, streams, trace=None):
     """Records of one cell as (time, order, subframe, tag, rec_type, payload) before numbering.
 
     An occasion whose start marker arrives while the previous capture of the cell is still open is not
-    captured, and its incomplete summary comes at its own deadline. An abort ends every occasion that
-    was armed and not yet reported with an aborted summary, and drops a descriptor not yet armed.
+    captured, and its incomplete summary comes at its own deadline. The cell times two such occasions at
+    a time, and one refused while both are timed is reported at its start marker. An abort ends every
+    occasion that was armed and not yet reported with an aborted summary, and drops a descriptor not yet
+    armed.
     Times are in input samples."""
     events = []
     previous_start = None
@@ -163,6 +165,7 @@ def cell_records(case, cell, streams, trace=None):
     fetch_time = BEFORE_STREAM
     open_until = BEFORE_STREAM
     armed_at = BEFORE_STREAM
+    timed_until = []
     aborts = cell_aborts(case, cell)
     for index, desc in enumerate(cell["descriptors"]):
         words = desc["raw_words"] if "raw_words" in desc else common.pack_descriptor(desc)
@@ -205,11 +208,15 @@ def cell_records(case, cell, streams, trace=None):
             armed_at = max(armed_at, timeline["start"])
         if timeline is not None and timeline["start"] < open_until:
             refused_end = timeline["deadline"]
+            if sum(1 for until in timed_until if until > timeline["start"]) >= 2:
+                refused_end = timeline["start"]
             if abort is not None and refused_end > abort[0]:
                 refused_end = abort[0]
                 summary = records.summary(common.STATUS_ABORTED, 0, 0, 0, 0)
             else:
                 summary = records.summary(common.STATUS_INCOMPLETE, 0, 0, 0, 0)
+            if refused_end > timeline["start"]:
+                timed_until.append(refused_end)
             events.append((refused_end / 2, ORDER_OCCASION, index, subframe, tag, summary))
             continue
         if timeline is None:
