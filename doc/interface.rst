@@ -371,7 +371,7 @@ Occasions
 
 The occasion of a valid descriptor starts at the antenna-0 marker whose ``SUBFRAME`` count equals its start subframe. Each antenna stream times its capture from its own marker of that subframe. A repetition is 24,576 input samples (ratio 24) or 4,096 (ratio 16). The second repetition follows the first without a gap. The sequence starts sample offset plus CP length samples after the marker sample.
 
-A descriptor is late when, in the cycle it is taken for capture, its start subframe S and the count C that the marker of that cycle leaves satisfy (S − C) mod 2^16 = 0 or ≥ 2^15. A late descriptor is consumed with a descriptor error record of code 2. A descriptor whose start subframe is S is taken for capture once the previous occasion of the cell has started its capture, even while that capture is still open, so the earliest start that can follow an occasion at S0 is S0 + 1. Subframes without a matching descriptor are not captured. An occasion whose start marker arrives while the previous occasion of the cell is still capturing is not captured: it ends with a summary of status incomplete, sent once its own capture would have reached its deadline, and the capture in progress continues. A cell times two refused occasions at a time. An occasion refused while two others of its cell are still being timed gets its summary at once. A capture can stay open until 32 samples after the last input sample that it uses on any of its antenna streams (sample p0 + E in the front end section of the datapath specification), and is never open later unless it runs to its deadline. The next descriptor is taken for capture right after that start marker, so a capture that runs to its deadline never holds back the occasions after the refused one. Markers that arrive during a capture are otherwise ignored.
+A descriptor is late when, in the cycle it is taken for capture, its start subframe S and the count C that the marker of that cycle leaves satisfy (S − C) mod 2^16 = 0 or ≥ 2^15. A late descriptor is consumed with a descriptor error record of code 2. A descriptor whose start subframe is S is taken for capture once the previous occasion of the cell has started its capture, even while that capture is still open, so the earliest start that can follow an occasion at S0 is S0 + 1. Subframes without a matching descriptor are not captured. An occasion whose start marker arrives while the previous occasion of the cell is still capturing is not captured: it ends with a summary of status incomplete, sent once its own capture would have reached its deadline, and the capture in progress continues. A capture can stay open until 32 samples after the last input sample that it uses on any of its antenna streams (sample p0 + E in the front end section of the datapath specification), and is never open later unless it runs to its deadline. The next descriptor is taken for capture right after that start marker, so a capture that runs to its deadline never holds back the occasions after the refused one. A cell times at most two refused occasions. An occasion refused while two others of its cell are still being timed is not timed, and its incomplete summary is sent right after its start marker. Markers that arrive during a capture are otherwise ignored.
 
 A capture that has not ended one subframe (30,720 samples) after its expected end is closed: its half is freed and the occasion is reported with status incomplete and no detections. If the half that a capture needs is still being transformed, the occasion is not captured, ``CNT_OVERRUN`` counts it and its summary has status overrun. If the half is still being correlated, the occasion that holds it expires.
 
